@@ -1,0 +1,719 @@
+==========================
+fulcrum-scan specification
+==========================
+
+fulcrum-scan is an APB4 slave that drives one JTAG chain and one flash WE# line. It replaces a
+Parallel III programming cable bit for bit (the *legacy port*), and adds a *scan engine* that runs
+whole boundary-scan operations in hardware, up to programming NOR flash through the target's
+boundary-scan register (BSR). Some BSR cells of the target drive inverter gate pins; a *TAP
+follower* at the pins keeps those cells at their safe values in every shift, whoever drives the
+pins, and every fault ends in Test-Logic-Reset through the *safe landing*.
+
+References: "RE: r-engineering the JTAG-ICE protocol", avr-gcc-list, 5 Oct 2002 (the
+flash-programming post: 201-bit BSR, AMD word program, WE# on STROBE); "JTAG parallel cable demo
+code", fpga4fun.com 2006 (the cable demo code: Parallel III layout, chain scan, IDCODE read).
+IEEE 1149.1 for the TAP controller.
+
+.. contents::
+   :depth: 2
+
+1. Block diagram
+================
+
+::
+
+                 +--------------------------------------------------------------+
+   APB4 -------->| fulcrum_apb_regs: legacy bytes, registers, PSLVERR, IRQ      |--> irq_o
+                 +---+----------------+-----------------+-----------+-----------+
+                     | legacy_req     | cmd / status    | windows   | push
+                     |                v                 v           v
+                     |          +-------------+   +-----------+  +-------------+
+                     |          | engine      |<->| datapath  |  | fifo        |
+                     |          | (op FSM)    |   +-----+-----+  | (ram_1r1w)  |
+                     |          +--+-------+--+         |        +------+------+
+                     |     prims   |       | land_start | cells         | pop
+                     |             v       v            v               |
+                     |     +------------+ +---------+ +-----------+     |
+                     |     | tap_driver | | safe_   | | bsr_store |<----+ (engine)
+                     |     +-----+------+ | landing | +-----+-----+
+                     |           |  ^     +----+----+       | mask/safe by cell
+                     |           |  | ticks    |  ^ ticks   |
+                     |           |  +---------------+ tck_gen
+                     v           v               v          v
+                 +--------------------------------------------------------------+
+                 | fulcrum_pin_stage: mux (landing > engine > legacy > hold)     |
+                 |   -> fulcrum_tap_follower (state, IR, count, overlay, guard)  |
+                 |   -> output flops  -> tck_o tms_o tdi_o jtag_oe_o flash_we_n_o|
+                 +--------------------------------------------------------------+
+                                      tdo_i -> fulcrum_sync_2ff -> driver, regs
+
+One clock (PCLK), one reset (PRESETn, active low, asynchronous assertion; the integrator
+supplies synchronous deassertion). TCK is a registered output that toggles on PCLK ticks; it is
+never a clock inside the block.
+
+2. Pins and timing
+==================
+
+============== ===== ==================================================================
+pin            dir   meaning
+============== ===== ==================================================================
+pclk_i         in    PCLK, 400 MHz
+presetn_i      in    PRESETn
+apb_req_i      in    APB4 request struct (PSEL, PENABLE, PWRITE, PPROT, PADDR, PWDATA, PSTRB)
+apb_rsp_o      out   APB4 response struct (PREADY, PRDATA, PSLVERR)
+tck_o          out   TCK
+tms_o          out   TMS
+tdi_o          out   TDI
+jtag_oe_o      out   the cable's enable bit: tie to the pad output enables of TCK/TMS/TDI
+tdo_i          in    TDO, asynchronous to PCLK
+flash_we_n_o   out   flash WE# (the cable's STROBE), active low
+irq_o          out   interrupt, level, active high
+============== ===== ==================================================================
+
+Reset levels: tck_o 0, tms_o 1, tdi_o 1, jtag_oe_o 0, flash_we_n_o 1, irq_o 0.
+
+Board assumption (1149.1): TMS and TDI have pull-ups and TCK a pull-down, so while jtag_oe_o is
+low the target sees TCK 0, TMS 1, TDI 1. The follower uses these *effective* levels:
+``tck_eff = oe & tck``, ``tms_eff = oe ? tms : 1``, ``tdi_eff = oe ? tdi : 1``. A rising edge
+reaches the target when ``tck_eff`` goes from 0 to 1 at the pin flops.
+
+Engine and landing timing. tck_gen gives a tick every TCK_DIV PCLK cycles; TCK is
+PCLK / (2·TCK_DIV). Every edge uses two ticks: the *fall tick* puts TCK low and sets TMS and TDI,
+the *rise tick* puts TCK high. TDO is sampled in the rise-tick cycle, from the synchronized TDO,
+before the pin flops raise TCK: that is the end of the TCK-low half.
+
+::
+
+   tick     |       |       |       |       |       |
+   TCK  ____/‾‾‾‾‾‾‾\_______/‾‾‾‾‾‾‾\_______/‾‾‾‾‾‾‾\____
+   TMS  ==X=========X===============X===============X====   changes on fall ticks only
+   TDI  ==X=========X===============X===============X====
+   TDO  sample:     ^               ^               ^       (just before each rise tick)
+            fall    rise    fall    rise    fall    rise
+
+Between operations the engine stops TCK low.
+
+TCK_DIV legal range. The TDO round trip must fit in the TCK-low half: output flop (1 cycle), pad
+and board out, target clock-to-out, pad and board in, synchronizer (2 cycles), sample (1 cycle).
+With TCK_DIV_MIN = 8 the block uses 4 cycles and leaves 4 PCLK cycles (10 ns) for pads, board
+and target. TCK_DIV_MIN is the configuration field ``tck_div_min``; a TCK_DIV write below it, or
+of zero, is refused with PSLVERR. Upper limit 65535. Reset value 20 (10 MHz TCK).
+
+3. Legacy port
+==============
+
+Word 0 holds the Parallel III cable's three byte registers. A byte write to base+0, a byte read
+of base+1 and a byte write to base+2 behave as the cable's ``outb`` and ``inb``.
+
+==== ======= ======= =====================================================================
+byte name    access  bits
+==== ======= ======= =====================================================================
+0    DATA    RW      0x01 TDI, 0x02 TCK, 0x04 TMS, 0x10 enable (jtag_oe_o); other bits are
+                     stored and read back. Reset 0x00.
+1    STATUS  RO      0x10 TDO (synchronized); other bits read 0. Writes to this lane are
+                     ignored, as on the cable.
+2    CONTROL RW      0x01 STROBE: 1 drives flash_we_n_o low; other bits stored and read back.
+                     Reset 0x00.
+3    --      --      reads 0, writes ignored
+==== ======= ======= =====================================================================
+
+PSTRB selects the lanes written. Legacy writes are zero-wait-state.
+
+Fixed latency. A legacy write reaches the pins on the first PCLK rising edge after the edge that
+completes its access phase (``LegacyPinLatency`` = 1 cycle). The path is: APB access phase, legacy
+register, pin-stage mux, follower (combinational), pin flops. Nothing (reads, engine idle/busy
+transitions, the follower's overlay and guard, the IRQ logic) adds or removes a stage; the
+follower's decisions use only its registered state and the incoming request.
+
+::
+
+   PCLK      _/‾\_/‾\_/‾\_/‾\_/‾\_
+   PSEL      __/‾‾‾‾‾‾‾\__________
+   PENABLE   ______/‾‾‾\__________
+   PREADY    ______/‾‾‾\__________      write completes at edge n
+   legacy reg ========X============      loads at edge n
+   pin        ============X========      changes at edge n+1
+
+Status reads. A read of word 0 while the legacy port owns the pins completes (PREADY high) only
+once the pins have not changed for SETTLE PCLK cycles (register, reset 8: synchronizer plus
+board). An earlier write has always reached the pins by the read's access phase, so this gives
+bit-bang software the ordering it assumes. While the block is busy, word-0 reads complete at once.
+Other reads are zero-wait-state. Writes never wait.
+
+Ownership and hand-over. The pins are driven by the landing when it is active, else by the
+engine's driver while it executes a primitive, else by the legacy registers when the block is not
+busy, else they hold their levels. While the block is busy legacy writes are refused (PSLVERR,
+no effect). When the block stops being busy, the pin stage holds the pins for one cycle and loads
+the legacy DATA and CONTROL registers with the pin levels (TCK low, TMS and TDI as they are,
+enable on, STROBE off) so that giving the pins back makes no edge. Only the five pin bits are
+loaded; the other stored bits of DATA and CONTROL keep their values.
+
+The follower counts edges only while enable is on; with enable off the target sees no edges.
+
+4. TAP follower
+===============
+
+One instance, inside the pin stage, is the single source of truth for the TAP state.
+
+State and synchronization. The sixteen 1149.1 states advance on every rising edge that reaches
+the pins, from ``tms_eff`` at that edge (after the guard). A *synchronized* flag is cleared by
+PRESETn and set by five consecutive TMS-high edges (which leave any TAP in Test-Logic-Reset);
+the state is then Test-Logic-Reset. While not synchronized the state is reported as
+Test-Logic-Reset and the overlay and guard are off.
+
+Instruction. An IR shadow (``ir_shadow_w`` bits, default 32) shifts in ``tdi_eff`` at each edge
+in Shift-IR; a counter (saturating) counts those bits since Capture-IR. On the edge into
+Update-IR: if at least IR_TOTAL = IR_PRE + IR_LEN + IR_POST bits were shifted, the target's
+opcode is the IR_LEN bits that follow the first IR_PRE of the last IR_TOTAL bits shifted (the
+first-shifted bit of the slice is the opcode's LSB); otherwise the instruction is unknown. The
+*instruction class* is BSR-selecting when the opcode equals EXTEST or SAMPLE/PRELOAD (compared on
+IR_LEN bits) or the instruction is unknown; any other decoded opcode is not BSR-selecting.
+Test-Logic-Reset (entry, or synchronization) sets the class to not BSR-selecting (IDCODE or
+BYPASS). Other BSR-selecting instructions of a target (INTEST, CLAMP, private ones) are not
+recognized: configure the block for targets whose only BSR-selecting instructions are EXTEST and
+SAMPLE/PRELOAD, or list the limitation for the board.
+
+DR count and geometry. The count is the number of shifts since Capture-DR, across Pause-DR and
+Exit2-DR (saturating at 65535); it also restarts at 0 when the landing starts a safe image.
+Geometry: DR_PRE bypass bits between the target and TDO (shifted first), BSR_LEN cells, DR_POST
+bypass bits between TDI and the target, L = DR_PRE + BSR_LEN + DR_POST. Shift index i (0 is the
+first bit shifted) lands in target cell i - DR_PRE when the count ends at L.
+
+::
+
+   TDI -> [DR_POST bypass bits] -> [ target BSR: cell BSR_LEN-1 ... cell 0 ] -> [DR_PRE bits] -> TDO
+   shift index:                     DR_PRE+BSR_LEN-1        ...    DR_PRE     DR_PRE-1 ... 0
+
+Overlay. During Shift-DR with a BSR-selecting class and the follower synchronized, for a shift
+index in the target window whose cell has MASK set, the TDI level at the pins is SAFE[cell]. This
+applies to legacy, engine and landing traffic alike.
+
+Guard. In Exit1-DR or Exit2-DR with a BSR-selecting class and the follower synchronized, a rising
+edge with TMS high would enter Update-DR. If the count is not L, the guard forces TMS low at the
+pins (Exit1-DR goes to Pause-DR, Exit2-DR to Shift-DR), pulses ``guard_trip`` (recorded as a
+scan-length fault by the engine, which starts the landing). No Update-DR under a BSR-selecting
+instruction ever loads a misaligned image.
+
+Decision view (timing). The overlay and guard act on a registered *view* {overlay enable, overlay
+value, guard enable} that is reloaded only in cycles where both the pins' and the request's
+``tck_eff`` are low, and held otherwise. So TDI and TMS at the pins change only while TCK is low
+(never at or after a rising edge), the decision for the next edge is ready before that edge, and
+the forced value leaves in the same cycle the unmodified value would have. MASK and SAFE for the
+current cell are prefetched into registers from the cell index, which is kept as an incremental
+counter (no subtraction on the pin path). The follower needs at least two PCLK cycles between a
+rising edge and the next falling edge, and two between a falling edge and the next rising edge:
+every source guarantees this (legacy writes are two cycles apart, TCK_DIV_MIN is 8).
+
+::
+
+   PCLK    _/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_
+   TCK     ‾‾‾‾‾‾‾\___________________/‾‾‾‾‾‾‾‾      rise at shift index i
+   count   ==X=(i)=======================X(i+1)
+   view    ======X(load)X(load)X(load)=X=held==      loaded while TCK low on both sides
+   TDI req ==X(raw 1)===========================
+   TDI pin ==X(SAFE[i-DR_PRE]=0)================      masked cell: safe value at the edge
+
+Guard trip on a short legacy scan (L = 201, software leaves Shift-DR after 100 bits)::
+
+   state    Shift-DR  Exit1-DR           Pause-DR   (landing takes the pins)
+   TMS req  ____/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+   TMS pin  ____/‾‾‾‾‾‾\___________________          forced low while the view has guard
+   TCK      _/‾\___/‾\_____/‾\____
+   trip                     ^ guard_trip, fault scan length, landing starts
+
+5. Safe landing
+===============
+
+Started by any fault (through the engine), by ABORT, by TAP_RESET, by the guard, and once after
+PRESETn when ``resync_en`` is set. While it runs the block is busy. It ends with TCK low, the TAP
+in Test-Logic-Reset, the follower synchronized and the class not BSR-selecting. The landing waits
+for the engine's driver to be idle (a WE# strobe in progress completes its width and hold, so WE#
+never shows a runt pulse), then drives the pins with the tick timing of section 2; its first
+tick is a fall tick, so a TCK left high is first brought low. Edges that shift nothing carry
+TDI 1.
+
+The case is chosen from the follower when the landing starts:
+
+================================== =========================================================
+follower at start                  sequence
+================================== =========================================================
+not synchronized                   UNKNOWN
+DR body (Capture-DR .. Exit2-DR)   DR_IMAGE
+and BSR-selecting class
+IR body (Capture-IR .. Exit2-IR)   IR_FILL
+any other state                    FIVE_HIGH
+================================== =========================================================
+
+FIVE_HIGH: five TMS-high edges. From Test-Logic-Reset, Run-Test/Idle, Select-DR, Select-IR,
+Update-DR and Update-IR this passes no update; from the DR body under a non-BSR instruction it
+passes Update-DR of a bypass or IDCODE register, which drives no pins.
+
+DR_IMAGE: reach Shift-DR without Update-DR: TMS per state Capture-DR 0, Exit1-DR 0, Pause-DR 1,
+Exit2-DR 0 (Exit1-DR and Exit2-DR never get TMS 1). Then the safe image, L bits, with
+``image_start`` pulsed at its first fall tick (the follower's count restarts, so the image's L
+bits align it): bit i is 0 in the bypass bits, SAFE[i - DR_PRE] in the window, TMS high on bit
+L-1. Then five TMS-high edges: Exit1-DR, Update-DR (loads the safe image), Select-DR, Select-IR,
+Test-Logic-Reset. Masked cells are also forced by the overlay. Edges: navigation + L + 5.
+
+IR_FILL: reach Shift-IR: Capture-IR 0, Exit1-IR 0, Pause-IR 1, Exit2-IR 0. Shift IR_TOTAL ones
+(BYPASS in every device), TMS high on the last; five TMS-high edges. Update-IR loads BYPASS.
+
+UNKNOWN (after PRESETn; safe from every start state; overlay and guard are off, so the stream
+carries the safe values itself, with the free bypass bits 1):
+
+1. two TMS-low edges: every state falls into Run-Test/Idle, Shift-DR, Pause-DR, Shift-IR or
+   Pause-IR (no update is passed);
+2. TMS 1, 0, 0: Run-Test/Idle joins Shift-DR; Shift-DR parks in Pause-DR; Pause-DR moves to
+   Shift-DR; Shift-IR parks in Pause-IR; Pause-IR moves to Shift-IR;
+3. image A: L bits (1 in bypass bits, SAFE in the window), TMS high on the last, then one
+   TMS-low edge: those shifting park in Pause-DR (or Pause-IR) holding image A; those paused move
+   to Shift-DR (or Shift-IR) through Exit2 without an update;
+4. image B (same bits), TMS high on the last, then five TMS-high edges to Test-Logic-Reset.
+
+Edges: 2 + 3 + (L + 1) + (L + 5) = 2L + 11 (413 at L = 201).
+
+Proof over the sixteen start states (after step 1 / after step 2 / what passes an update):
+
+================= ============ ============ ==================================================
+start state       after 1      after 2      update passed, with
+================= ============ ============ ==================================================
+Test-Logic-Reset  Idle         Shift-DR     step 4: Update-DR with image A (shifted in 3, parked)
+Run-Test/Idle     Idle         Shift-DR     same
+Select-DR         Shift-DR     Pause-DR     step 4: Update-DR with image B (shifted in 4)
+Capture-DR        Shift-DR     Pause-DR     same
+Shift-DR          Shift-DR     Pause-DR     same
+Exit1-DR          Pause-DR     Shift-DR     step 4: Update-DR with image A
+Pause-DR          Pause-DR     Shift-DR     same
+Exit2-DR          Shift-DR     Pause-DR     step 4: Update-DR with image B
+Update-DR         Idle         Shift-DR     image A
+Select-IR         Shift-IR     Pause-IR     step 4: Update-IR with the tail of image B
+Capture-IR        Shift-IR     Pause-IR     same
+Shift-IR          Shift-IR     Pause-IR     same
+Exit1-IR          Pause-IR     Shift-IR     step 4: Update-IR with the tail of image A
+Pause-IR          Pause-IR     Shift-IR     same
+Exit2-IR          Shift-IR     Pause-IR     tail of image B
+Update-IR         Idle         Shift-DR     image A
+================= ============ ============ ==================================================
+
+Every Update-DR passed holds a full L-bit safe image. Residual, plainly: a start in the IR
+column passes Update-IR with the last IR_TOTAL bits of the image as instruction, and that
+instruction is active for three edges (Update-IR, Select-DR, Select-IR) before Test-Logic-Reset.
+If it is EXTEST, the target drives its pins from its update latches (whatever they held before
+reset) for those three TCK periods; no Update-DR happens. The last IR_TOTAL bits are the DR_POST
+bypass bits (ones, so BYPASS) and then the top cells of the window; with DR_POST >= IR_TOTAL the
+instruction is all ones (BYPASS) and the residual is gone.
+
+6. Scan engine
+==============
+
+6.1 TAP driver primitives
+-------------------------
+
+The engine expands an operation into primitives; the driver executes one at a time and has a
+one-deep holding register. A primitive held when the active one makes its last rising edge starts
+at the next tick, so no TCK period is lost. From idle, the driver waits ``DpLatency`` (3) cycles
+after taking a primitive, then starts at the next tick.
+
+========= ===========================================================================
+primitive behaviour
+========= ===========================================================================
+TMS run   ``count`` (1..16) edges; TMS of edge j is ``tms_bits[j]``; TDI held (the pins' level),
+          0 or 1 as ``tms_tdi`` says.
+SHIFT     ``count`` bits (1..65535); TDI of each bit from the datapath; TMS low except the last
+          bit when ``tms_last``; TDO sampled before each rising edge and passed to the datapath
+          with ``advance``. With ``stop_on_one`` it ends after the edge whose sampled TDO is 1
+          (that edge is made), reporting ``stopped_on_one``.
+STROBE    at its fall tick TCK goes (or stays) low; then STROBE_SETUP cycles, WE# low for
+          STROBE_WIDTH cycles, WE# high for STROBE_HOLD cycles. ``strobe_end`` pulses when WE#
+          returns high. The next primitive starts at the next tick after the hold.
+WAIT      ``count`` ticks with TCK low.
+========= ===========================================================================
+
+If no primitive is held at the active one's last rising edge, the driver makes one more fall
+tick (TCK low, TMS and TDI unchanged) and goes idle. ``flush`` drops the held primitive and stops
+the active one at once, except a STROBE, which completes.
+
+6.2 Datapath sources
+--------------------
+
+For SHIFT the datapath gives the TDI bit of position i and consumes the TDO bit of position i.
+
+=============== ================================================ ===================================
+source          TDI of position i                                TDO of position i
+=============== ================================================ ===================================
+SrcZero/SrcOne  0 / 1                                            --
+SrcIr           ones; in the target slice i in [IR_PRE,          positions 0 and 1 must read 1, 0
+                IR_PRE+IR_LEN): opcode bit i - IR_PRE            (``ir_capture_ok``)
+SrcRaw          WIMG[i] for i < BSR_LEN, else 0                  CAPTURE[i] for i < BSR_LEN
+SrcBsrTemplate  bypass 0; window: WIMG[c], c = i - DR_PRE        window: CAPTURE[c]
+SrcBsrWrite     bypass 0; window by MAP[c]: template WIMG[c],    window: CAPTURE[c]
+                address bit k, data bit k
+SrcBsrRead      bypass 0; window by MAP[c]: template RIMG[c],    window: CAPTURE[c]; data cells
+                address bit k, data cells RIMG[c]                give read_data bit k
+SrcIdcode       0                                                IDCODE[i / 32] bit i mod 32
+=============== ================================================ ===================================
+
+Cell map entry (8 bits): [7:6] kind (0 template, 1 address bit, 2 data bit, 3 template),
+[5:0] bit index k. ``read_data`` is cleared at the start of an SrcBsrRead shift, the IDCODE words
+at the start of an SrcIdcode shift. Results are valid ``DpLatency`` cycles after the last advance.
+
+6.3 Operations
+--------------
+
+Operations start from a parked TAP (follower synchronized, in Test-Logic-Reset or Run-Test/Idle),
+except TAP_RESET and ABORT, which start anywhere. An operation started in Test-Logic-Reset first
+makes one TMS-low edge into Run-Test/Idle (TDI held); CHAIN_CHECK does not (its trace starts with
+a reset). Operations end parked in Run-Test/Idle, except TAP_RESET (Test-Logic-Reset). In TMS runs
+TDI is held, except in CHAIN_CHECK (TDI 0, as the demo code's ``JTAG_clock(TMS)``).
+
+Notation: ``TMS 1,0,0`` is a TMS run; ``SHIFT n src`` a shift with TMS high on the last bit.
+A *DR scan* is ``TMS 1,0,0; SHIFT n src; TMS 1,0`` = n + 5 edges (the post's ``JTAG_DR_Scan``:
+Run-Test/Idle, Select-DR, Capture-DR, Shift-DR ... Exit1-DR, Update-DR, Run-Test/Idle). An *IR
+scan* is ``TMS 1,1,0,0; SHIFT IR_TOTAL SrcIr; TMS 1,0`` = IR_TOTAL + 6 edges.
+
+============== ============================================================== ===============
+operation      sequence                                                       reference
+============== ============================================================== ===============
+TAP_RESET      the landing (its case from the follower); ends in              JTAG_reset's
+               Test-Logic-Reset                                               first five
+                                                                              clocks (parked)
+IR_SCAN        IR scan of IR_OPERAND; fault stuck TDO unless ir_capture_ok    post style
+DR_SCAN        DR scan of SCAN_LEN bits, SrcRaw (capture kept)                JTAG_DR_Scan,
+                                                                              replace = 1
+EXTEST_ENTER   IR scan of SAMPLE/PRELOAD; DR scan L bits SrcBsrTemplate;     as left
+               IR scan of EXTEST
+BUS_WRITE      DR scan L bits SrcBsrWrite (FLASH_ADDR, FLASH_WDATA); STROBE   i386_WriteCycle
+BUS_READ       DR scan L SrcBsrRead (drives address, OE#); DR scan L          two
+               SrcBsrRead (captures data) -> FLASH_RDATA                      JTAG_DR_Scan,
+                                                                              replace = 1
+PROGRAM_WORD   bus writes (BASE+UNLOCK_ADDR1, CMD1), (BASE+UNLOCK_ADDR2,      FLASH_AMD_
+               CMD2), (BASE+UNLOCK_ADDR3, CMD3), (FLASH_ADDR, FLASH_WDATA);   ProgramBlock
+               then data polling when POLL_CTRL.enable                       (one word)
+PROGRAM_BLOCK  for w in 0 .. ceil(BYTE_COUNT/2)-1: pop one FIFO word,         FLASH_AMD_
+               program it at FLASH_ADDR + w as PROGRAM_WORD; an odd count's   ProgramBlock
+               last word is {0xFF, low byte of the entry}
+CHAIN_CHECK    the demo code's JTAG_Scan, then TMS 1,1,0 to Run-Test/Idle     JTAG_Scan +
+                                                                              park
+ABORT          stops the operation at once; the landing                       --
+============== ============================================================== ===============
+
+Per programmed word: four DR scans of 206 edges = 824 rising edges, plus four strobes. With the
+default strobe (4 + 80 + 4 cycles) and TCK_DIV 20, a bus cycle takes 8340 PCLK cycles (the strobe
+starts at the fall tick after the scan, and the next scan at the first tick after its hold); from
+the first rising edge of the first scan to WE# rising at the end of the fourth strobe is
+33 324 PCLK cycles = 833.1 TCK periods (target: at most 850).
+
+Data polling (AMD data-polling algorithm over read scans at FLASH_ADDR; d is the word)::
+
+   scan                                  # drives address and OE#
+   loop:
+     scan -> s                           # s: data-mapped cells of this scan's capture
+     if s[7] == d[7]: goto verify
+     if s[5] == 1:
+        scan -> s
+        if s[7] == d[7]: goto verify
+        fault flash error
+     if poll edges >= POLL_MAX: fault poll timeout
+   verify:
+     scan -> v
+     if v != d (on flash_data_w bits): fault flash error
+
+Every scan is a DR scan of L bits, SrcBsrRead. Poll edges count from the first polling scan's
+first edge. The timeout is checked at the end of each status scan, so polling stops at the first
+scan boundary at or after POLL_MAX edges. Polling edges are excluded from the per-word figures.
+
+CHAIN_CHECK, edge by edge (the demo code's routines; ``clock(x)`` is ``JTAG_clock``: TMS and TDI
+from x, TDO read before the edge; MAX = MAX_CHAIN)::
+
+   JTAG_reset       clock(TMS) x5, clock(0), clock(TMS)            -> Select-DR
+   EnterShiftIR     clock(TMS), clock(0), clock(0)                 -> Shift-IR
+   IR length        clock(0) x MAX; then clock(TDI) until TDO read 1 before the edge (that edge
+                    is made), at most MAX edges; IR length = ones before the one
+   ExitShift        clock(TMS) x3                                  -> Select-DR (shifts one 0)
+   EnterShiftDR     clock(0) x2                                    -> Shift-DR
+   device count     as IR length, in DR
+   ExitShift        clock(TMS) x3                                  -> Select-DR
+   JTAG_reset       clock(TMS) x5, clock(0), clock(TMS)            -> Select-DR
+   ReadDR           clock(0) x2, then 32·n bits SrcIdcode (TMS on the last), clock(TMS) x2
+   park             TMS 1,1,0 (TDI 0)                              -> Run-Test/Idle
+
+Checks: a fill whose first read is 1 (TDO one right after the zero flush), or that reads no one
+within MAX edges, is a stuck-TDO fault. IR length other than IR_TOTAL, or device count other than
+DR_PRE + DR_POST + 1, is a chain-length fault (raised when the count is known; no IDCODE read).
+An IDCODE word with bit 0 clear is an IDCODE fault (after the read). IDCODE d is the d-th 32 bits
+from TDO (device 0 is nearest TDO).
+
+6.4 Counters
+------------
+
+CNT_WORD_TCK: rising edges of the last word's four bus writes. CNT_WORD_PCLK: PCLK cycles from
+the first rising edge of the last word's first scan to WE# rising at the end of its fourth
+strobe. CNT_POLL_TCK: rising edges of the last word's polling (including the verify read).
+CNT_WORDS: words completed by the last PROGRAM command.
+
+7. Registers
+============
+
+Byte offsets in a 4 KiB window; all registers 32 bits; reserved bits read 0 and ignore writes.
+RW registers take their reset values from the configuration struct.
+
+======= ================ ====== ===================================================== =============
+offset  name             access fields                                                reset
+======= ================ ====== ===================================================== =============
+0x000   LEGACY           RW     [7:0] DATA, [15:8] STATUS (RO), [23:16] CONTROL       0
+0x004   ID               RO     0x4653_0001                                           --
+0x008   BUILD0           RO     [15:0] BSR_LEN, [31:16] MAX_CHAIN                     --
+0x00C   BUILD1           RO     [7:0] ir_shadow_w, [15:8] idcode_depth,               --
+                                [23:16] fifo_depth, [31:24] tck_div_min
+0x010   BUILD2           RO     [7:0] flash_addr_w, [15:8] flash_data_w               --
+0x014   TCK_DIV          RW     [15:0]; below tck_div_min: PSLVERR                    20
+0x018   SETTLE           RW     [15:0] PCLK cycles                                    8
+0x01C   STROBE_SETUP     RW     [15:0] PCLK cycles                                    4
+0x020   STROBE_WIDTH     RW     [15:0] PCLK cycles; 0: PSLVERR                        80
+0x024   STROBE_HOLD      RW     [15:0] PCLK cycles                                    4
+0x028   POLL_MAX         RW     [31:0] TCK edges; 0: PSLVERR                          4096
+0x02C   POLL_CTRL        RW     [0] polling enable                                    1
+0x030   LOCK             RW1S   [0] lock: MASK, SAFE, GEOM_DR, GEOM_IR, OPCODE and    0
+                                LOCK itself refuse writes until PRESETn
+0x034   CMD              W/R    [3:0] operation; reads the current or last operation  0
+0x038   STATUS           RO     [0] busy, [1] engine busy, [2] landing active,        --
+                                [3] synchronized, [4] BSR class, [5] stalled,
+                                [6] fault latched, [7] locked, [11:8] TAP state,
+                                [15:12] operation, [23:16] FIFO level
+0x03C   FAULT            W1C    [5:0] cause: 0 stuck TDO, 1 chain length, 2 IDCODE,   0
+                                3 poll timeout, 4 flash error, 5 scan length
+0x040   FAULT_OP         RO     [3:0] operation at the first latched fault             0
+0x044   FAULT_POS        RO     [15:0] shift position at the fault                     0
+0x048   FAULT_TCK        RO     [31:0] rising edges since the operation started        0
+0x04C   IRQ_EN           RW     [0] done, [1] fault                                   0
+0x050   IRQ_STATUS       W1C    [0] done, [1] fault                                   0
+0x054   GEOM_DR          RW     [15:0] DR_PRE, [31:16] DR_POST                        0, 0
+0x058   GEOM_IR          RW     [7:0] IR_PRE, [15:8] IR_LEN, [23:16] IR_POST          0, 4, 0
+0x05C   OPCODE           RW     [15:0] EXTEST, [31:16] SAMPLE/PRELOAD                 0x0, 0x1
+0x060   IR_OPERAND       RW     [15:0] opcode for IR_SCAN                             0
+0x064   SCAN_LEN         RW     [15:0] bits for DR_SCAN                               0
+0x068   FLASH_BASE       RW     base word address of the unlock cycles                0
+0x06C   UNLOCK_ADDR1     RW     offset of cycle 1                                     0x555
+0x070   UNLOCK_ADDR2     RW     offset of cycle 2                                     0x2AA
+0x074   UNLOCK_ADDR3     RW     offset of cycle 3                                     0x555
+0x078   UNLOCK_CMD       RW     [7:0] cycle 1, [15:8] cycle 2, [23:16] cycle 3        0xA055AA
+0x07C   FLASH_ADDR       RW     word address (bus cycle, word, block start)           0
+0x080   FLASH_WDATA      RW     data word (bus write, word program)                   0
+0x084   FLASH_RDATA      RO     last bus read                                         0
+0x088   BYTE_COUNT       RW     [15:0] block program bytes                            0
+0x08C   FIFO_PUSH        WO     [15:0] pushes one word; full: PSLVERR; reads 0         --
+0x090   CHAIN_MEAS       RO     [15:0] IR length, [31:16] devices (last check)         0
+0x094   CNT_WORD_TCK     RO     see 6.4                                               0
+0x098   CNT_WORD_PCLK    RO                                                           0
+0x09C   CNT_POLL_TCK     RO                                                           0
+0x0A0   CNT_WORDS        RO                                                           0
+0x0C0+  IDCODE[d]        RO     d < idcode_depth, at 0x0C0 + 4·d                       0
+0x200+  WIMG             RW     write image, bit b of word w is cell 32·w + b         0
+0x280+  RIMG             RW     read image                                            0
+0x300+  MASK             RW     gate-pin cells (locked by LOCK)                       mask_rst
+0x380+  SAFE             RW     safe values (locked by LOCK)                          safe_rst
+0x400+  CAPTURE          RO     last capture                                          0
+0x800+  MAP              RW     cell map, byte j of word w is cell 4·w + j            0
+======= ================ ====== ===================================================== =============
+
+Window words exist for cells below BSR_LEN (ceil(BSR_LEN/32) words, MAP ceil(BSR_LEN/4));
+further words are unmapped. Bits of cells at or above BSR_LEN read 0.
+
+PSLVERR (the transfer has no effect on any state):
+
+* an unmapped address, for reads and writes; a write to a read-only register (word 0's status
+  lane excepted);
+* any write while busy (engine busy, landing active, or a guard trip this cycle), except CMD with
+  ABORT, IRQ_STATUS and FIFO_PUSH;
+* FIFO_PUSH when the FIFO is full;
+* CMD: an unknown operation; any operation but ABORT while a fault is latched; an operation other
+  than TAP_RESET and ABORT when the TAP is not parked; DR_SCAN with SCAN_LEN 0 or above
+  MAX_CHAIN; PROGRAM_BLOCK with BYTE_COUNT 0;
+* operands out of range: TCK_DIV below tck_div_min; STROBE_WIDTH 0; POLL_MAX 0; GEOM_DR with
+  DR_PRE + BSR_LEN + DR_POST above MAX_CHAIN or DR_PRE + DR_POST + 1 above idcode_depth; GEOM_IR
+  with IR_LEN below 2 or above 16, or IR_PRE + IR_LEN + IR_POST above ir_shadow_w;
+* a write to a locked register.
+
+ABORT while idle starts the landing (a way to bring the TAP to a safe state). ABORT while the
+landing already runs is accepted and changes nothing.
+
+irq_o = |(IRQ_STATUS & IRQ_EN). IRQ_STATUS.done is set when an operation ends without a fault
+(ABORT included); IRQ_STATUS.fault when a fault is latched.
+
+8. Faults
+=========
+
+Each fault latches its cause bit in FAULT (with FAULT_OP, FAULT_POS, FAULT_TCK for the first
+fault while FAULT is clear), stops the operation, starts the landing and raises IRQ_STATUS.fault;
+the block is then idle in Test-Logic-Reset with the pins back with the legacy registers.
+
+============== =================================================================================
+fault          detected when
+============== =================================================================================
+stuck TDO      chain check: TDO one after the zero flush, or no one within MAX_CHAIN; IR_SCAN and
+               EXTEST_ENTER: the capture pattern (1 then 0) missing on TDO positions 0 and 1
+chain length   chain check: IR length or device count differs from the configured geometry
+IDCODE         chain check: bit 0 of a device's IDCODE is clear
+poll timeout   data polling reaches POLL_MAX edges without success
+flash error    the DQ5 rule of the polling algorithm, or the verify read differs from the word
+scan length    the guard (legacy, engine or landing traffic); recorded with FAULT_OP of the
+               running operation, OpNone for legacy traffic
+============== =================================================================================
+
+9. Configuration struct
+=======================
+
+``fulcrum_pkg::cfg_t``, the top level's parameter ``Cfg`` (default ``CfgDefault``):
+
+================= ======= =========================================== =====================
+field             default meaning                                     legal range
+================= ======= =========================================== =====================
+bsr_len           201     target BSR cells                            2 .. 1024
+max_chain         1000    longest chain scanned and checked           bsr_len .. 65000
+poll_max_rst      4096    POLL_MAX reset                              1 ..
+tck_div_rst       20      TCK_DIV reset                               tck_div_min .. 65535
+tck_div_min       8       smallest TCK_DIV (TDO round trip)           8 .. 65535
+settle_rst        8       SETTLE reset                                0 .. 65535
+strobe_setup_rst  4       STROBE_SETUP reset                          0 ..
+strobe_width_rst  80      STROBE_WIDTH reset (200 ns at 400 MHz)      1 ..
+strobe_hold_rst   4       STROBE_HOLD reset                           0 ..
+idcode_depth      8       IDCODE words stored                         1 .. 16
+ir_shadow_w       32      IR shadow width (largest IR_TOTAL)          2 .. 64
+flash_addr_w      22      flash word-address bits                     1 .. 32
+flash_data_w      16      flash data bits                             8 .. 32
+fifo_depth        16      FIFO entries                                2 .. 128, power of 2
+mask_rst          ref.    MASK reset (reference board: cells 48..54)  --
+safe_rst          ref.    SAFE reset (cell 54 = 1, others 0)          --
+dr_pre_rst ..     0,0,    geometry reset                              as GEOM_DR, GEOM_IR
+ir_post_rst       0,4,0
+extest_rst        0x0     EXTEST opcode                               --
+sample_rst        0x1     SAMPLE/PRELOAD opcode                       --
+flash_base_rst    0       FLASH_BASE reset                            --
+unlock_*_rst      see 7   unlock offsets and command bytes            --
+poll_en_rst       1       POLL_CTRL reset                             --
+resync_en         1       run the UNKNOWN landing after PRESETn       --
+================= ======= =========================================== =====================
+
+Storage: with the defaults all bsr_store vectors and the FIFO are flops (the largest, the map, is
+1608 bits). An array above 4096 bits goes behind ``fulcrum_ram_1r1w``.
+
+Reference board (the testbench's, and the defaults' MASK/SAFE): cells 0..21 address A0..A21,
+cells 22..37 data D0..D15, cell 38 data-bus control (1 = drive), 39 CE#, 40 OE#, 41 WE#
+(template high; the flash WE# comes from flash_we_n_o), 48..53 six inverter gate pins, 54 their
+output control (1 = drive); the rest are other board pins (template 0). Gate pins are safe when
+driven low: data 0, control 1.
+
+10. Interfaces between units
+============================
+
+All units: ``clk_i`` (PCLK), ``rst_ni`` (PRESETn), parameter ``cfg_t Cfg``. Types are those of
+``fulcrum_pkg``. "comb" marks a combinational output.
+
+fulcrum_scan (top): parameters ``Cfg``, ``type apb_req_t``, ``type apb_rsp_t``; ports pclk_i,
+presetn_i, apb_req_i, apb_rsp_o, tck_o, tms_o, tdi_o, jtag_oe_o, tdo_i, flash_we_n_o, irq_o.
+
+fulcrum_sync_2ff #(Width, ResetValue): d_i, q_o. Two flops, reset to ResetValue (TDO: 1).
+
+fulcrum_tck_gen: tck_div_i[15:0], tick_o (one-cycle pulse every tck_div_i cycles, free running;
+a new value takes effect at the next reload; 0 behaves as 1).
+
+fulcrum_bsr_store: win_req_i (win_req_t), win_rdata_o[31:0] comb (word ``win_req_i.word`` of
+``win_req_i.sel``; writes take effect at the clock edge when ``write``; CAPTURE ignores window
+writes); fol_cell_i → fol_mask_o, fol_safe_o comb; land_cell_i → land_safe_o comb; dp_cell_i →
+dp_wimg_o, dp_rimg_o, dp_map_o[7:0] comb; cap_we_i, cap_cell_i, cap_bit_i (capture write). Cells
+at or above BSR_LEN read 0.
+
+fulcrum_pin_stage: legacy_req_i; engine_req_i, engine_drive_i; landing_req_i, landing_drive_i;
+busy_i; pins_o (registered, reset ``PinsReset``); handover_o (pulse: in this cycle the pins hold
+and the registers load pins_o into the legacy bits); settled_o (no pin change for rt_i.settle
+cycles); rt_i; and the follower's ports passed through: image_start_i, fol_cell_o, fol_mask_i,
+fol_safe_i, fol_status_o, guard_trip_o, rise_o.
+
+fulcrum_tap_follower (inside the pin stage): req_i (selected request), pins_i (pin flops),
+req_o comb (request after overlay and guard, captured by the pin flops), rt_i, image_start_i,
+cell_o / mask_i / safe_i (bsr_store port), status_o (follower_status_t, registered),
+guard_trip_o (registered pulse, high in the cycle after the guarded edge left), rise_o
+(registered pulse, high in the cycle after a rising edge left).
+
+fulcrum_safe_landing: tick_i, start_i (pulse; ignored while active), driver_idle_i (wait for it
+before driving), rt_i, fol_i (follower status), pins_i; req_o, drive_o, active_o (busy from start
+to done), done_o (pulse), image_start_o (pulse), safe_cell_o / safe_bit_i (bsr_store port).
+After PRESETn with ``Cfg.resync_en`` it starts UNKNOWN by itself.
+
+fulcrum_tap_driver: tick_i, rt_i, prim_i / prim_valid_i / prim_ready_o (holding register free),
+flush_i, rsp_o (prim_rsp_t), idle_o, req_o, drive_o (not idle), pins_i, tdo_i (synchronized),
+dp_req_o (dp_req_t), dp_tdi_i.
+
+fulcrum_datapath: req_i (dp_req_t), tdi_o (valid DpLatency cycles after start or advance), rt_i,
+ctrl_i (dp_ctrl_t, stable during a shift), result_o (dp_result_t), idcodes_o
+[IdcodeDepthMax·32-1:0] (word d at [32·d +: 32]), dp_cell_o / wimg_i / rimg_i / map_i
+(bsr_store port), cap_we_o / cap_cell_o / cap_bit_o.
+
+fulcrum_engine: cmd_i (accepted commands only), rt_i, status_o (eng_status_t), fol_i, guard_trip_i,
+prim_o / prim_valid_o / prim_ready_i, prim_rsp_i, flush_o, driver_idle_i, dp_ctrl_o,
+dp_result_i, idcodes_i (from the datapath's idcodes_o, for the bit-0 check), land_start_o (pulse), land_active_i, land_done_i, fifo_valid_i, fifo_data_i[15:0],
+fifo_pop_o, fifo_flush_o. The engine is the only unit that starts the landing after PRESETn: it
+turns faults, guard trips (also during legacy traffic), ABORT and TAP_RESET into
+``land_start_o`` and stays busy until ``land_done_i``.
+
+fulcrum_fifo #(Width, Depth): push_valid_i, push_data_i, push_ready_o; pop_valid_o, pop_data_o,
+pop_ready_i (valid/ready, first word falls through); flush_i; level_o[7:0]. Storage in
+fulcrum_ram_1r1w.
+
+fulcrum_ram_1r1w #(Width, Depth): we_i, waddr_i, wdata_i, re_i, raddr_i, rdata_o (registered:
+valid the cycle after re_i). Flops at these sizes; a macro for arrays over 4096 bits.
+
+fulcrum_apb_regs: apb_req_i, apb_rsp_o; legacy_req_o; handover_i, pins_i; settled_i; tdo_i;
+rt_o (rt_cfg_t); cmd_o (cmd_t); eng_i (eng_status_t); land_active_i; fol_i; guard_trip_i;
+win_req_o, win_rdata_i; fifo_push_valid_o, fifo_push_data_o, fifo_push_ready_i, fifo_level_i;
+idcodes_i; irq_o.
+
+11. Targets
+===========
+
+=========================================== ========================== ===========================
+target                                      figure                     measured by
+=========================================== ========================== ===========================
+TCK per programmed word, excluding polling  at most 850 (824 edges;    ``make test``: the top
+                                            wall time at most 850 TCK  tests from the pins, and
+                                            periods at TCK_DIV 20)     CNT_WORD_TCK/PCLK
+legacy pin delay variation                  zero cycles                ``make test``: every legacy
+                                                                       write of every top test
+masked cell never holds a non-safe value    zero violations            ``make test``: the TAP
+                                                                       model's safety monitor
+PCLK                                        400 MHz, ASAP7, slow and   layout flow (not yet run)
+                                            fast corners
+=========================================== ========================== ===========================
+
+12. Verification plan
+=====================
+
+Module-based testbench under Verilator with assertions on; no UVM. Components (tb/common):
+
+* APB4 BFM: write (PSTRB), read, byte-lane ``outb``/``inb`` as the cable's port accesses,
+  PSLVERR/PREADY checks, protocol assertions.
+* TAP chain model: devices with their own IR lengths, capture pattern 01, BYPASS (all ones and
+  unassigned opcodes), IDCODE (optionally absent), and the target with a BSR_LEN-cell BSR
+  (capture, shift, update on the falling edge in Update-DR, EXTEST and SAMPLE/PRELOAD) whose
+  update latches drive the reference board; faults: TDO stuck at 0 or 1, open or longer chain.
+* Safety monitor: at every Update-DR under a BSR-selecting instruction, and on the update latches
+  every cycle, every masked cell holds its safe value; counts violations.
+* Flash model: AMD-style NOR on the board nets: unlock decoding, address latched on WE# falling,
+  data on WE# rising, program time (in read accesses or in PCLK cycles), DQ7 complement and DQ5
+  during programming, forced failure, read mode, wrong-sequence and short-WE# detection.
+* Reference routines: the post's and the demo code's bit-bang routines as tasks over
+  ``outb``/``inb``, statement for statement.
+* Pin-trace recorder and comparator: TMS and TDI at each rising edge, WE# pulses by edge index,
+  TDO sample points; first difference reported.
+* Scoreboard of flash contents; IDCODEs against the chain model.
+* A cycle watchdog in every test.
+
+Test list (``make test``): unit tests of every unit from this specification; top-level tests:
+legacy bit-bang (demo code routines), legacy EXTEST with masked cells overlaid, short and long
+legacy scans (guard trip, landing, fault), PSLVERR cases, reset in the middle of a legacy shift,
+every landing start state then ABORT, engine pin traces against the reference routines (DR scan,
+bus write, bus read, word program with polling), word and block programming (odd counts 1, 3,
+255), 1-bit DR scans in BYPASS, chains with bypass devices before and after the target, FIFO
+underrun, poll timeout, flash error, verify mismatch, ABORT in a shift, in polling and in a
+strobe, reset in an operation, random initial state. Cover points: every TAP state entered under
+each source, every landing case, every operation, every fault cause, every PSLVERR case.
