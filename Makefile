@@ -17,7 +17,7 @@ lint-slang:
 	slang --quiet -f rtl/fulcrum_scan.f --top fulcrum_scan
 	@set -e; for key in $(TB_KEYS); do \
 	  echo "slang tb/$$key"; \
-	  slang --quiet -Irtl -Itb/common -f tb/$$key/files.f --top tb_$$(basename $$key); \
+	  slang --quiet --timescale 1ns/1ps -Irtl -Itb/common -f tb/$$key/files.f --top tb_$$(basename $$key); \
 	done
 
 # Verible's formatter must leave every SystemVerilog file unchanged.

@@ -18,7 +18,7 @@ build_one() {
   name=tb_$(basename "$key")
   local obj="$out/obj/${key//\//_}"
   if ! (cd "$root" && verilator --binary --timing --assert --x-initial unique --x-assign unique \
-        -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 -Irtl -Itb/common -f "$dir/files.f" \
+        --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 -Irtl -Itb/common -f "$dir/files.f" \
         --top-module "$name" -Mdir "$obj" -o "sim") >"$out/build_${key//\//_}.log" 2>&1; then
     echo "BUILD-FAIL $key"
   fi

@@ -1,0 +1,8 @@
+--timescale 1ns/1ps
+rtl/fulcrum_pkg.sv
+tb/common/tb_util_pkg.sv
+tb/common/tb_watchdog.sv
+tb/common/tb_tap_device.sv
+tb/common/tb_tap_chain.sv
+tb/common/tb_safety_monitor.sv
+tb/models/safety_selftest/tb_safety_selftest.sv
