@@ -1,0 +1,10 @@
+--timescale 1ns/1ps
++incdir+tb/unit/follower
+rtl/fulcrum_pkg.sv
+tb/unit/follower/tb_follower_plan_pkg.sv
+tb/common/tb_util_pkg.sv
+tb/common/tb_watchdog.sv
+rtl/fulcrum_tap_follower.sv
+rtl/fulcrum_pin_stage.sv
+tb/unit/follower/tb_follower_ref.sv
+tb/unit/pin_stage/tb_pin_stage.sv
