@@ -723,6 +723,8 @@ module fulcrum_engine
 
     unique case (state_q)
       StIdle: begin
+        // A fault of an earlier operation belongs to that operation's busy period.
+        faulted_d = 1'b0;
         if (guard_trip_i) begin
           // Legacy (or reset-landing) traffic tripped the guard: fault, then the landing.
           fault_d = 1'b1;
@@ -1171,7 +1173,8 @@ module fulcrum_engine
   assert property (@(posedge clk_i) disable iff (in_reset)
       (status_o.busy && (state_d == StIdle)) |-> done_d)
   else $error("fulcrum_engine: busy ended without done");
-  assert property (@(posedge clk_i) disable iff (in_reset) fault_d |-> !faulted_q)
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      (fault_d && (state_q != StIdle)) |-> !faulted_q)
   else $error("fulcrum_engine: second fault pulse in one operation");
   assert property (@(posedge clk_i) disable iff (in_reset) status_o.fault |-> $onehot(
       status_o.fault_cause
