@@ -22,7 +22,7 @@ lint-slang:
 
 # Verible's formatter must leave every SystemVerilog file unchanged.
 lint-format:
-	verible-verilog-format --verify $(SV_FILES)
+	verible-verilog-format --verify --inplace $(SV_FILES)
 
 test:
 	bash tb/run_tests.sh

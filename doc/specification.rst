@@ -303,6 +303,14 @@ reset) for those three TCK periods; no Update-DR happens. The last IR_TOTAL bits
 bypass bits (ones, so BYPASS) and then the top cells of the window; with DR_POST >= IR_TOTAL the
 instruction is all ones (BYPASS) and the residual is gone.
 
+Assumption, plainly: the proof treats the chain as one TAP. It holds when every device is in the
+same TAP state (they share TCK and TMS, so they stay in step unless one is reset on its own) and the
+devices other than the target hold instructions whose registers match the geometry (BYPASS, as
+every IR scan of this block leaves them). If the devices start in different states, a device
+upstream of the target may be paused while the target shifts; the target then shifts in the
+pull-up's ones and the closing Update-DR can load non-safe values into masked cells. No TMS/TDI
+sequence can prevent that without TRST; it is listed in the known issues.
+
 6. Scan engine
 ==============
 
@@ -312,7 +320,10 @@ instruction is all ones (BYPASS) and the residual is gone.
 The engine expands an operation into primitives; the driver executes one at a time and has a
 one-deep holding register. A primitive held when the active one makes its last rising edge starts
 at the next tick, so no TCK period is lost. From idle, the driver waits ``DpLatency`` (3) cycles
-after taking a primitive, then starts at the next tick.
+after taking a primitive, then starts at the next tick; a SHIFT that becomes active at the end of a
+STROBE's hold waits the same, so it may start one tick later (the engine always puts a TMS run
+between a strobe and a shift). Two shifts back to back start the datapath one cycle after the first
+shift's last advance.
 
 ========= ===========================================================================
 primitive behaviour
@@ -674,15 +685,23 @@ idcodes_i; irq_o.
 =========================================== ========================== ===========================
 target                                      figure                     measured by
 =========================================== ========================== ===========================
-TCK per programmed word, excluding polling  at most 850 (824 edges;    ``make test``: the top
-                                            wall time at most 850 TCK  tests from the pins, and
-                                            periods at TCK_DIV 20)     CNT_WORD_TCK/PCLK
+TCK per programmed word, excluding polling  at most 850 (824 edges;    ``make test``,
+                                            wall time at most 850 TCK  ``engine_program_word``:
+                                            periods at TCK_DIV 20)     from the pins and from
+                                                                       CNT_WORD_TCK/PCLK; last
+                                                                       run 824 edges, 833.1
+                                                                       periods
 legacy pin delay variation                  zero cycles                ``make test``: every legacy
                                                                        write of every top test
-masked cell never holds a non-safe value    zero violations            ``make test``: the TAP
-                                                                       model's safety monitor
-PCLK                                        400 MHz, ASAP7, slow and   layout flow (not yet run)
-                                            fast corners
+                                                                       (``legacy pin latency``
+                                                                       line); last run min 1,
+                                                                       max 1 cycle
+masked cell never holds a non-safe value    zero violations            ``make test``: the safety
+                                                                       monitor in every top test;
+                                                                       last run zero, except the
+                                                                       listed known issues
+PCLK                                        400 MHz, ASAP7, slow and   not measured: the layout
+                                            fast corners               flow is not set up yet
 =========================================== ========================== ===========================
 
 12. Verification plan

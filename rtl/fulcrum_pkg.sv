@@ -139,22 +139,22 @@ package fulcrum_pkg;
   // IEEE 1149.1 TAP controller states.
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [3:0] {
-    TapReset    = 4'd0,   // Test-Logic-Reset
-    TapIdle     = 4'd1,   // Run-Test/Idle
-    TapSelectDr = 4'd2,
+    TapReset     = 4'd0,   // Test-Logic-Reset
+    TapIdle      = 4'd1,   // Run-Test/Idle
+    TapSelectDr  = 4'd2,
     TapCaptureDr = 4'd3,
-    TapShiftDr  = 4'd4,
-    TapExit1Dr  = 4'd5,
-    TapPauseDr  = 4'd6,
-    TapExit2Dr  = 4'd7,
-    TapUpdateDr = 4'd8,
-    TapSelectIr = 4'd9,
+    TapShiftDr   = 4'd4,
+    TapExit1Dr   = 4'd5,
+    TapPauseDr   = 4'd6,
+    TapExit2Dr   = 4'd7,
+    TapUpdateDr  = 4'd8,
+    TapSelectIr  = 4'd9,
     TapCaptureIr = 4'd10,
-    TapShiftIr  = 4'd11,
-    TapExit1Ir  = 4'd12,
-    TapPauseIr  = 4'd13,
-    TapExit2Ir  = 4'd14,
-    TapUpdateIr = 4'd15
+    TapShiftIr   = 4'd11,
+    TapExit1Ir   = 4'd12,
+    TapPauseIr   = 4'd13,
+    TapExit2Ir   = 4'd14,
+    TapUpdateIr  = 4'd15
   } tap_state_e;
 
   // Next TAP state after one rising TCK edge with the given TMS level.
@@ -342,22 +342,22 @@ package fulcrum_pkg;
 
   // Engine status towards the registers.
   typedef struct packed {
-    logic              busy;          // an operation (or its landing) is in progress
-    op_e               op;            // current or last operation
-    logic              stalled;       // block program waiting on an empty FIFO
-    logic              done;          // pulse: operation ended (fault or not)
-    logic              fault;         // pulse: fault_cause is valid
+    logic              busy;           // an operation (or its landing) is in progress
+    op_e               op;             // current or last operation
+    logic              stalled;        // block program waiting on an empty FIFO
+    logic              done;           // pulse: operation ended (fault or not)
+    logic              fault;          // pulse: fault_cause is valid
     logic [FaultW-1:0] fault_cause;
     op_e               fault_op;
-    logic [PosW-1:0]   fault_pos;     // shift position at the fault
-    logic [31:0]       fault_tck;     // TCK rising edges since the operation started
-    logic [31:0]       read_data;     // last bus read
-    logic [15:0]       meas_ir_len;   // chain check: IR length
-    logic [15:0]       meas_devices;  // chain check: device count
-    logic [31:0]       cnt_word_tck;  // rising edges of the last word, excluding polling
-    logic [31:0]       cnt_word_pclk; // PCLK cycles, first edge to the end of the fourth strobe
-    logic [31:0]       cnt_poll_tck;  // rising edges of the last word's polling
-    logic [31:0]       cnt_words;     // words programmed by the last PROGRAM command
+    logic [PosW-1:0]   fault_pos;      // shift position at the fault
+    logic [31:0]       fault_tck;      // TCK rising edges since the operation started
+    logic [31:0]       read_data;      // last bus read
+    logic [15:0]       meas_ir_len;    // chain check: IR length
+    logic [15:0]       meas_devices;   // chain check: device count
+    logic [31:0]       cnt_word_tck;   // rising edges of the last word, excluding polling
+    logic [31:0]       cnt_word_pclk;  // PCLK cycles, first edge to the end of the fourth strobe
+    logic [31:0]       cnt_poll_tck;   // rising edges of the last word's polling
+    logic [31:0]       cnt_words;      // words programmed by the last PROGRAM command
   } eng_status_t;
 
   // TAP driver primitives.
@@ -429,7 +429,7 @@ package fulcrum_pkg;
     MapTemplate = 2'd0,
     MapAddr     = 2'd1,
     MapData     = 2'd2,
-    MapSpare    = 2'd3  // treated as template
+    MapSpare    = 2'd3   // treated as template
   } map_kind_e;
 
   // bsr_store APB window access.
@@ -443,11 +443,11 @@ package fulcrum_pkg;
   } win_sel_e;
 
   typedef struct packed {
-    logic       write;  // one-cycle pulse: write the word
-    win_sel_e   sel;
-    logic [7:0] word;   // word index within the window
+    logic        write;  // one-cycle pulse: write the word
+    win_sel_e    sel;
+    logic [7:0]  word;   // word index within the window
     logic [31:0] wdata;
-    logic [3:0] wstrb;
+    logic [3:0]  wstrb;
   } win_req_t;
 
 endpackage

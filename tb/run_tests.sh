@@ -7,7 +7,7 @@ list="$root/tb/tests.list"
 out="$root/build/tests"
 jobs=${JOBS:-$(nproc)}
 run_timeout=${RUN_TIMEOUT:-300}
-mkdir -p "$out"
+mkdir -p "$out/obj"
 [ -f "$list" ] || { echo "missing tb/tests.list"; echo "0 passed, 1 failed"; exit 1; }
 
 mapfile -t lines < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')

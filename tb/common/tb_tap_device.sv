@@ -99,6 +99,13 @@ module tb_tap_device
         2'd2: ir_latch = ResetOp;
         default: ir_latch = BypassOp;
       endcase
+      // +tap_common_state: the devices share TCK and TMS, so they are in one state, and the
+      // devices other than the target hold BYPASS as an earlier IR scan of the chain left them.
+      if ($test$plusargs("tap_common_state")) begin
+        cell_word = mix(seed * 32'h9E37_79B9 + 32'd7);
+        state = tap_state_e'(cell_word[3:0]);
+        if (!IsTarget) ir_latch = BypassOp;
+      end
       if (state == TapReset) ir_latch = ResetOp;
       ir_shift = random_word[8+:IrLen];
       bypass_reg = random_word[30];
