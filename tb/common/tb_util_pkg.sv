@@ -13,6 +13,21 @@ package tb_util_pkg;
     end
   endfunction
 
+  // Self-tests of checkers only: a deliberate test bug was planted (on a copy of the data) and
+  // the checker must flag it. The failures it raised since failed_before count as caught, not as
+  // failures; a planted bug that raised none is a failure.
+  function automatic void expect_planted(int unsigned failed_before, string what);
+    checks_run++;
+    if (checks_failed > failed_before) begin
+      $display("planted difference caught (%0d failed checks expected here): %s",
+               checks_failed - failed_before, what);
+      checks_failed = failed_before;
+    end else begin
+      checks_failed++;
+      $display("CHECK FAILED at %0t: planted difference not caught: %s", $time, what);
+    end
+  endfunction
+
   // Print the result line. A test that ran no check fails.
   function automatic void report(string test_name);
     if (checks_run == 0) begin
