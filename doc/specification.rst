@@ -432,8 +432,8 @@ Data polling (AMD data-polling algorithm over read scans at FLASH_ADDR; d is the
 Every scan is a DR scan of L bits, SrcBsrRead. Poll edges count from the first polling scan's
 first edge (the scan that drives the address). Checks on a scan's captured bits (DQ7/DQ5, the
 verify read, the timeout, the IR capture pattern, the IDCODE bit 0) are made when its shift ends,
-with the TAP in Exit1-DR (Exit1-IR): a fault there skips the scan's two exit edges and the landing
-starts from Exit1 (DR_IMAGE or IR_FILL). So polling stops at the first status scan that ends at or
+with the TAP in Exit1-DR (Exit1-IR; Shift-IR or Shift-DR for the chain-check fills): a fault there
+skips the scan's exit edges and the landing starts from that state. So polling stops at the first status scan that ends at or
 after POLL_MAX edges. Polling edges are excluded from the per-word figures.
 
 CHAIN_CHECK, edge by edge (the demo code's routines; ``clock(x)`` is ``JTAG_clock``: TMS and TDI
