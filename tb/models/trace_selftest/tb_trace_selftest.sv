@@ -34,6 +34,9 @@ module tb_trace_selftest;
   task automatic play(int unsigned seed);
     int unsigned state;
     state = seed;
+    // Every pass starts from the same levels, so two passes record the same trace.
+    tdo   = 1'b1;
+    we_n  = 1'b1;
     for (int unsigned k = 0; k < Edges; k++) begin
       state = state * 32'd1664525 + 32'd1013904223;
       tms   = state[20];
