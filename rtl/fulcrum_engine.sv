@@ -744,7 +744,6 @@ module fulcrum_engine
             ((cmd_i.op == OpAbort) && !land_active_i))) begin
           // ABORT while the landing already runs changes nothing.
           op_start = 1'b1;
-          faulted_d = 1'b0;
           op_d = cmd_i.op;
           cyc_d = (cmd_i.op == OpBusWrite) ? CycData : CycUnlock1;
           word_addr_d = rt_i.flash_addr;
