@@ -93,11 +93,16 @@ before the pin flops raise TCK: that is the end of the TCK-low half.
 
 Between operations the engine stops TCK low.
 
-TCK_DIV legal range. The TDO round trip must fit in the TCK-low half: output flop (1 cycle), pad
-and board out, target clock-to-out, pad and board in, synchronizer (2 cycles), sample (1 cycle).
-With TCK_DIV_MIN = 8 the block uses 4 cycles and leaves 4 PCLK cycles (10 ns) for pads, board
-and target. TCK_DIV_MIN is the configuration field ``tck_div_min``; a TCK_DIV write below it, or
-of zero, is refused with PSLVERR. Upper limit 65535. Reset value 20 (10 MHz TCK).
+TCK_DIV legal range. The TDO round trip must fit in the TCK-low half. The pin flops drive TCK low
+at a PCLK edge, and the synchronizer's first flop samples tdo_i TCK_DIV - 3 PCLK edges later (its
+second flop, the rise tick's sample and the pin flops take the last three cycles of the half).
+Of those TCK_DIV - 3 cycles the constraints (section 11, "Layout flow") keep 1250 ps for the
+route from the TCK pin flop to tck_o (tck_o settles at most 1250 ps after its PCLK edge) and
+1250 ps for the route from tdo_i to the synchronizer's first flop (setup included; that flop's
+clock latency, which would add time, is not counted). The rest, TCK_DIV - 4 PCLK cycles, is left
+to pads and board out, target clock-to-out, pads and board in: 10 ns at TCK_DIV_MIN = 8.
+TCK_DIV_MIN is the configuration field ``tck_div_min``; a TCK_DIV write below it, or of zero, is
+refused with PSLVERR. Upper limit 65535. Reset value 20 (10 MHz TCK).
 
 3. Legacy port
 ==============
@@ -292,7 +297,8 @@ value, guard enable} that is reloaded only in cycles where both the pins' and th
 ``tck_eff`` are low, and held otherwise. So TDI and TMS at the pins change only while TCK is low
 (never at or after a rising edge; the enable guard keeps this when the enable turns on), the
 decision for the next edge is ready before that edge, and the forced value leaves in the same
-cycle the unmodified value would have. MASK and SAFE for the
+cycle the unmodified value would have. The view acts on the pins at the PCLK edge at which it
+loads (no further stage). MASK and SAFE for the
 current cell are prefetched into registers from the cell index, which is kept as an incremental
 counter (no subtraction on the pin path). The follower needs at least two PCLK cycles between a
 rising edge and the next falling edge, and two between a falling edge and the next rising edge:
@@ -430,7 +436,8 @@ SHIFT     ``count`` bits (1..65535); TDI of each bit from the datapath; TMS low 
           (that edge is made), reporting ``stopped_on_one``.
 STROBE    at its fall tick TCK goes (or stays) low; then STROBE_SETUP cycles, WE# low for
           STROBE_WIDTH cycles, WE# high for STROBE_HOLD cycles. ``strobe_end`` pulses when WE#
-          returns high. The next primitive starts at the next tick after the hold.
+          returns high. The next primitive starts at the first tick more than
+          STROBE_SETUP + STROBE_WIDTH + STROBE_HOLD cycles after the strobe's fall tick.
 WAIT      ``count`` ticks with TCK low.
 ========= ===========================================================================
 
@@ -494,9 +501,18 @@ BUS_READ       DR scan L SrcBsrRead (drives address, OE#); DR scan L          tw
 PROGRAM_WORD   bus writes (BASE+UNLOCK_ADDR1, CMD1), (BASE+UNLOCK_ADDR2,      FLASH_AMD\_
                CMD2), (BASE+UNLOCK_ADDR3, CMD3), (FLASH_ADDR, FLASH_WDATA);   ProgramBlock
                then data polling when POLL_CTRL.enable                        (one word)
-PROGRAM_BLOCK  for w in 0 .. ceil(BYTE_COUNT/2)-1: pop one FIFO word,         FLASH_AMD\_
-               program it at FLASH_ADDR + w as PROGRAM_WORD; an odd count's   ProgramBlock
-               last word is {0xFF, low byte of the entry}
+PROGRAM_BLOCK  for w in 0 .. ceil(BYTE_COUNT/2)-1: program FIFO word w at     FLASH_AMD\_
+               FLASH_ADDR + w as PROGRAM_WORD; an odd count's last word is    ProgramBlock
+               {0xFF, low byte of the entry}. The first word is popped when
+               the block starts (after the bus writes that come first, an
+               owed bypass reset or the bypass entry: at the end of the last
+               one's shift), each further word at the end of the last shift
+               before it: the data write's without polling, the verify
+               read's with polling. An empty FIFO stalls the block there
+               (STATUS[5]) and the TAP stops in Run-Test/Idle before the
+               word, so STATUS[23:16] shows a free entry one or two
+               primitives (the exit edges, the strobe) before the word's
+               first edge. Stopped by a fault or ABORT, it empties the FIFO
 CHAIN_CHECK    the demo code's JTAG_Scan, then TMS 1,1,0 to Run-Test/Idle     JTAG_Scan +
                                                                               park
 SECTOR_ERASE   bus writes (BASE+UNLOCK_ADDR1, CMD1), (BASE+UNLOCK_ADDR2,      six
@@ -505,7 +521,9 @@ SECTOR_ERASE   bus writes (BASE+UNLOCK_ADDR1, CMD1), (BASE+UNLOCK_ADDR2,      si
                then erase polling (always)
 CHIP_ERASE     the same, the sixth bus write (BASE+UNLOCK_ADDR3, ERASE_CHIP)  as above
 ABORT          stops the operation at once (but for the word command below);  --
-               the landing
+               the landing. An operation cut by ABORT leaves CAPTURE and the
+               IDCODE words undefined (partly shifted); FLASH_RDATA and the
+               counters keep what their rules (6.4) gave before the ABORT
 ============== ============================================================== ===============
 
 Unlock bypass. With POLL_CTRL.bypass set, PROGRAM_BLOCK enters unlock bypass once with bus
@@ -521,7 +539,11 @@ L + 5 edges and one strobe; w counts the words from 0)::
    [bus write x2: bypass reset]   only while the bypass reset is owed (below)
    entry     bus write x3         (BASE+UNLOCK_ADDR1, CMD1), (BASE+UNLOCK_ADDR2, CMD2),
                                   (BASE+UNLOCK_ADDR3, BYPASS_ENTRY)
-   per word  pop                  an empty FIFO stalls here, in Run-Test/Idle, TCK stopped
+   per word  pop                  made at the end of the last shift before the word (of the
+                                  entry's last write, of the data write without polling, of
+                                  the verify read with polling); an empty FIFO stalls the block
+                                  there, and the TAP stops in Run-Test/Idle before the word,
+                                  TCK stopped
              bus write x2         (FLASH_ADDR+w, CMD3), (FLASH_ADDR+w, word)
              data polling         when POLL_CTRL.enable, as for PROGRAM_WORD
    exit      bus write x2         (BASE, BYPASS_RESET1), (BASE, BYPASS_RESET2)
@@ -568,12 +590,14 @@ from the moment the first primitive of a word's CMD3 bus write is handed to the 
 third write of a normal word, the first of a word in unlock bypass) until WE# rises at the end
 of that word's data write takes effect at that WE# rising edge: the engine completes the data
 bus write (its scan and its strobe), makes no polling, and then starts the landing as for any
-ABORT. An ABORT outside that window stops the operation at once. A delayed ABORT takes effect at
-the first data write's WE# rising edge after it: when the next word's first primitive was already
-handed to the driver during that strobe (queued one ahead, unlock bypass without polling), the
-flush drops it before its first rising edge. Until the ABORT takes effect, STATUS and CMD show the
-program operation. The delay is at most one bus write: L + 5 edges and a strobe, 8340 PCLK cycles
-(20.9 µs) at TCK_DIV 20. Faults cannot arise inside the window (a bus write makes no check, and
+ABORT. An ABORT whose access phase completes at the PCLK edge at which WE# rises at the end of
+the data write is still inside the window: the word counts in no counter. An ABORT outside that
+window stops the operation at once. A delayed ABORT takes effect at the first data write's WE#
+rising edge after it: when the next word's first primitive was already handed to the driver
+during that strobe (queued one ahead, unlock bypass without polling), the flush drops it before
+its first rising edge. Until the ABORT takes effect, STATUS and CMD show the program operation.
+The delay is at most one bus write: L + 5 edges and a strobe, 8340 PCLK cycles (20.9 µs) at
+TCK_DIV 20. Faults cannot arise inside the window (a bus write makes no check, and
 the engine's own scans are L bits long, so the guard does not trip); PRESETn cannot be held off,
 and a reset inside the window leaves the flash waiting for its word (known issues). The word so
 completed counts in no counter of 6.4 (it was not polled), and the flash holds it.
@@ -722,6 +746,7 @@ leaves 0; erases change none of the word counters, and programming leaves CNT_ER
 ============
 
 Byte offsets in a 4 KiB window; all registers 32 bits; reserved bits read 0 and ignore writes.
+PADDR[1:0] are ignored: a byte address selects its word, PSTRB its lanes.
 RW registers take their reset values from the configuration struct.
 
 ======= ================ ====== ===================================================== =============
@@ -743,18 +768,38 @@ offset  name             access fields                                          
                                 PROGRAM_BLOCK
 0x030   LOCK             RW1S   [0] lock: MASK, SAFE, GEOM_DR, GEOM_IR, OPCODE,       0
                                 NON_BSR and LOCK itself refuse writes until PRESETn
-0x034   CMD              W/R    [3:0] operation; reads the current or last operation  0
-0x038   STATUS           RO     [0] busy, [1] engine busy, [2] landing active,        --
-                                [3] synchronized, [4] BSR class, [5] stalled,
-                                [6] fault latched, [7] locked, [11:8] TAP state,
-                                [15:12] operation, [23:16] FIFO level, [24] unlock
-                                bypass reset still owed
+0x034   CMD              W/R    [3:0] operation: 1 TAP_RESET, 2 IR_SCAN, 3 DR_SCAN,   0
+                                4 EXTEST_ENTER, 5 BUS_WRITE, 6 BUS_READ,
+                                7 PROGRAM_WORD, 8 PROGRAM_BLOCK, 9 CHAIN_CHECK,
+                                10 SECTOR_ERASE, 11 CHIP_ERASE, 15 ABORT; 0 (none),
+                                12 to 14 and a write without PSTRB[0] are unknown
+                                (PSLVERR); reads the current or last operation.
+                                FAULT_OP and STATUS[15:12] use the same codes
+0x038   STATUS           RO     [0] busy, [1] engine busy: an operation runs, or the  --
+                                landing that a fault (a legacy guard trip too),
+                                ABORT or TAP_RESET started has not ended (it clears
+                                a cycle after [2]); the landing after PRESETn does
+                                not set it; [2] landing active, [3] synchronized,
+                                [4] BSR class, [5] stalled, [6] fault latched,
+                                [7] locked, [11:8] TAP state: 0 Test-Logic-Reset
+                                (also while not synchronized), 1 Run-Test/Idle,
+                                2 to 8 Select-DR to Update-DR, 9 to 15 Select-IR to
+                                Update-IR (the order of the table in section 5),
+                                [15:12] operation, read as CMD: the current or last
+                                operation (legacy traffic, a legacy guard trip
+                                included, leaves it), [23:16] FIFO level, [24]
+                                unlock bypass reset still owed
 0x03C   FAULT            W1C    [6:0] cause: 0 stuck TDO, 1 chain length, 2 IDCODE,   0
                                 3 poll timeout, 4 flash error, 5 scan length,
                                 6 erase poll timeout
 0x040   FAULT_OP         RO     [3:0] operation at the first latched fault             0
-0x044   FAULT_POS        RO     [15:0] shift position at the fault                     0
-0x048   FAULT_TCK        RO     [31:0] rising edges since the operation started        0
+0x044   FAULT_POS        RO     [15:0] shift position at the fault: the bits of the   0
+                                operation's last shift (for a check at a shift's
+                                end, the bits shifted; for a guard trip after a DR
+                                scan, the DR count); for a guard trip by legacy or
+                                landing traffic, the DR count
+0x048   FAULT_TCK        RO     [31:0] rising edges since the operation started; 0    0
+                                for a fault raised by legacy traffic
 0x04C   IRQ_EN           RW     [0] done, [1] fault                                   0
 0x050   IRQ_STATUS       W1C    [0] done, [1] fault                                   0
 0x054   GEOM_DR          RW     [15:0] DR_PRE, [31:16] DR_POST                        0, 0
@@ -769,10 +814,17 @@ offset  name             access fields                                          
 0x078   UNLOCK_CMD       RW     [7:0] cycle 1, [15:8] cycle 2, [23:16] cycle 3        0xA055AA
 0x07C   FLASH_ADDR       RW     word address (bus cycle, word, block start)           0
 0x080   FLASH_WDATA      RW     data word (bus write, word program)                   0
-0x084   FLASH_RDATA      RO     last bus read                                         0
+0x084   FLASH_RDATA      RO     last bus read, loaded at the end of BUS_READ's data   0
+                                shift; polling scans do not load it
 0x088   BYTE_COUNT       RW     [15:0] block program bytes                            0
-0x08C   FIFO_PUSH        WO     [15:0] pushes one word; full: PSLVERR; reads 0         --
-0x090   CHAIN_MEAS       RO     [15:0] IR length, [31:16] devices (last check)         0
+0x08C   FIFO_PUSH        WO     [15:0] pushes the word of the enabled lanes           --
+                                (disabled lanes 0) on every write, PSTRB 0
+                                included; full: PSLVERR; reads 0
+0x090   CHAIN_MEAS       RO     [15:0] IR length, [31:16] devices: cleared when       0
+                                CHAIN_CHECK starts, each loaded when its fill's
+                                count is known (also for a chain-length fault); a
+                                stuck-TDO fill, or a fault or ABORT before the
+                                fill's count, leaves it 0
 0x094   CNT_WORD_TCK     RO     see 6.4                                               0
 0x098   CNT_WORD_PCLK    RO                                                           0
 0x09C   CNT_POLL_TCK     RO                                                           0
@@ -831,7 +883,9 @@ PSLVERR (the transfer has no effect on any state):
 * a write to a locked register.
 
 ABORT while idle starts the landing (a way to bring the TAP to a safe state). ABORT while the
-landing already runs is accepted and changes nothing.
+landing already runs is accepted and changes nothing. An ABORT changes nothing until STATUS[0]
+clears after a landing: from the moment the landing is due (a fault or an ABORT has stopped the
+operation, TAP_RESET or a legacy guard trip has started one, PRESETn has ended) until then.
 
 ``irq_o = |(IRQ_STATUS & IRQ_EN)``. IRQ_STATUS.done is set when an operation ends without a fault
 (ABORT included); IRQ_STATUS.fault when a fault is latched.
@@ -841,7 +895,9 @@ landing already runs is accepted and changes nothing.
 
 Each fault latches its cause bit in FAULT (with FAULT_OP, FAULT_POS, FAULT_TCK for the first
 fault while FAULT is clear), stops the operation, starts the landing and raises IRQ_STATUS.fault;
-the block is then idle in Test-Logic-Reset with the pins back with the legacy registers.
+the block is then idle in Test-Logic-Reset with the pins back with the legacy registers. A
+PROGRAM_BLOCK stopped by a fault or ABORT empties the FIFO (the cycle after it stops; a word
+pushed until then is lost, later pushes stay).
 
 ============== =================================================================================
 fault          detected when
@@ -1150,10 +1206,20 @@ RTL line and branch coverage                at least 90 % of the RTL's ``make co
 Layout flow. ``make synth`` and ``make pnr`` run the OpenROAD flow scripts (``$FLOW_HOME``) with
 the configuration and constraints in flow/, outside ``make lint test elab``; everything the flow
 writes goes under build/flow (``FLOW_WORK``), and ``FLOW_RTL_ROOT`` selects another tree to build.
-The SDC sets PCLK at 2500 ps and delays on every port: APB4 inputs and outputs 750 ps each
-against the bridge in the PCLK domain, irq_o 750 ps, the registered JTAG and WE# outputs
-1250 ps for the pad buffers; tdo_i is a false path into its synchronizer, and the synchronous
-deassertion of PRESETn is timed for recovery and removal after the reset net is buffered.
+The SDC sets PCLK at 2500 ps and on every port a maximum delay (setup, recovery) and a minimum
+(hold, removal). APB4 requests and PRESETn: -max 750 ps, 30 % of the cycle for the bridge's or
+the reset synchronizer's clock-to-out and the interconnect's decode and wires; -min 30 ps, the
+fastest clock-to-out of those flops (ASAP7 DFFHQNx1 at BC, about 34 ps, no wire), so that input
+hold and PRESETn removal are checked against the capturing flops' clock-tree insertion delay.
+APB4 responses and irq_o: -max 750 ps for the interconnect's read mux, wires and the bridge's
+setup (a path from PSEL or PENABLE to PREADY or PSLVERR keeps 1000 ps); the registered JTAG and
+WE# outputs: -max 1250 ps, half the cycle kept for the pad's output buffer; every output
+-min -10 ps, minus the hold requirement of the capturing flop (DFFHQNx1 at BC, at most about
+6 ps, rounded up). tdo_i: input delay 0 and a maximum delay of 1250 ps from the port to its
+synchronizer's first flop, setup included and clock latency ignored, which bounds the on-chip
+route that comes out of the TDO round trip (section 2); hold on that route is not checked (TDO
+has no PCLK phase). The synchronous deassertion of PRESETn is timed for recovery and removal
+after the reset net is buffered.
 ``make synth`` times data pins only, because the reset net is not buffered before placement.
 ``make pnr`` fails on an unrouted net, a router DRC violation or a negative setup or hold slack
 at WC or BC, and prints core area and utilization.
