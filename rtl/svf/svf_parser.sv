@@ -391,6 +391,9 @@ module svf_parser
     unique case (ps_q)
       PsCmd: stall = desc_valid_q;
       PsOpen: stall = (tok_i.kind == TokOpen) && target_held;
+      // A conversion cut off by an error may still run after CLEAR and START: its answer belongs
+      // to the previous text, so this text's conversion starts only once the unit is idle.
+      PsRunUnit, PsRunSec, PsFreqHz: stall = arith_busy_i;
       PsRunArith, PsFreqArith: stall = 1'b1;
       PsHalt: stall = 1'b1;
       default: stall = 1'b0;
@@ -863,6 +866,7 @@ module svf_parser
       run_state_d = TapIdle;
       run_end_d = TapIdle;
       eot_d = 1'b0;
+      clamped_d = 1'b0;  // a clamp of the previous text is not this one's
       len_d = '0;
       tdi_d = '0;
       tdo_d = '0;
@@ -1017,6 +1021,9 @@ module svf_parser
   // Only one error is ever reported per text.
   assert property (@(posedge clk_i) disable iff (in_reset) err_o.valid |-> (ps_q == PsHalt))
   else $error("svf_parser: error without halting");
+  // A new text or a clear starts with no clamp reported.
+  assert property (@(posedge clk_i) disable iff (in_reset) (start_i || clear_i) |=> !clamped_o)
+  else $error("svf_parser: clamp of a previous text reported");
 `endif
 
 endmodule

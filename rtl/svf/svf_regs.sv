@@ -77,6 +77,8 @@ module svf_regs
   localparam logic [7:0] IrLenMax = 8'd16;
   localparam int unsigned IrTotalW = 10;
   localparam logic [8:0] FifoDepth = 9'(Cfg.fifo_depth);
+  localparam int unsigned CtrlActLane = CtrlStartBit / 8;  // START, ABORT and CLEAR share it
+  localparam int unsigned CtrlSrcLane = CtrlSrcBit / 8;
 
   // -------------------------------------------------------------------------------------------
   // Decode
@@ -180,6 +182,7 @@ module svf_regs
   logic [1:0] reg_wdata;  // the written bits of LOCK and IRQ_STATUS
   logic busy;
   logic [2:0] ctrl_act;
+  logic ctrl_src;
   logic ctrl_start;
   logic ctrl_abort;
   logic ctrl_clear;
@@ -195,10 +198,12 @@ module svf_regs
   logic locked_reg;
 
   assign busy = running_q || landing_active_i;
-  assign ctrl_act = pwdata[CtrlClearBit:CtrlStartBit];
-  assign ctrl_start = pwdata[CtrlStartBit];
-  assign ctrl_abort = pwdata[CtrlAbortBit];
-  assign ctrl_clear = pwdata[CtrlClearBit];
+  // CTRL as the write leaves it: a byte lane without its PSTRB bit takes no action and keeps SRC.
+  assign ctrl_act = pstrb[CtrlActLane] ? pwdata[CtrlClearBit:CtrlStartBit] : 3'b000;
+  assign ctrl_src = pstrb[CtrlSrcLane] ? pwdata[CtrlSrcBit] : src_q;
+  assign ctrl_start = ctrl_act[CtrlStartBit];
+  assign ctrl_abort = ctrl_act[CtrlAbortBit];
+  assign ctrl_clear = ctrl_act[CtrlClearBit];
   assign start_ok = !running_q && !err_q.valid && !landing_active_i && fol_i.synced &&
       (fol_i.state inside {TapReset, TapIdle});
   assign fifo_free = FifoDepth - 9'(fifo_level_i);
@@ -245,7 +250,7 @@ module svf_regs
             if ((32'(ctrl_act[0]) + 32'(ctrl_act[1]) + 32'(ctrl_act[2])) > 1) begin
               transfer_err = 1'b1;
             end else if (running_q) begin
-              transfer_err = ctrl_start || ctrl_clear || (pwdata[CtrlSrcBit] != src_q);
+              transfer_err = ctrl_start || ctrl_clear || (ctrl_src != src_q);
             end else if (ctrl_start) begin
               transfer_err = !start_ok;
             end else if (ctrl_clear) begin
@@ -374,7 +379,7 @@ module svf_regs
       // Register writes.
       if (wr_accept) begin
         unique case (paddr)
-          RegCtrl: src_q <= pwdata[CtrlSrcBit];
+          RegCtrl: src_q <= ctrl_src;
           RegTckDiv: tck_div_q <= 16'(lane_merge(32'(tck_div_q), pwdata, pstrb));
           RegIrqEn: irq_en_q <= 2'(lane_merge(32'(irq_en_q), pwdata, pstrb));
           RegGeomDr: {dr_post_q, dr_pre_q} <= geom_dr_new;
@@ -579,6 +584,16 @@ module svf_regs
   else $error("svf_regs: staging reloaded before drained");
   assert property (@(posedge clk_i) disable iff (in_reset) err_now |-> !err_q.valid)
   else $error("svf_regs: second error latched");
+  // CTRL byte lanes without their PSTRB bit change nothing: no action from lane 0, SRC kept.
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      (wr_accept && (paddr == RegCtrl) && !pstrb[CtrlActLane]) |->
+      (!start_accept && !clear_accept && !abort_run && !abort_idle))
+  else $error("svf_regs: CTRL action from a disabled byte lane");
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      (wr_accept && (paddr == RegCtrl) && !pstrb[CtrlSrcLane]) |=> $stable(
+      src_q
+  ))
+  else $error("svf_regs: SRC changed from a disabled byte lane");
 `endif
 
 endmodule
