@@ -52,14 +52,16 @@ module svf_lexer
   typedef enum logic [3:0] {
     ModeIdle     = 4'd0,
     ModeWord     = 4'd1,
-    ModeInt      = 4'd2,  // integer digits
-    ModeFrac     = 4'd3,  // after '.'
-    ModeExpStart = 4'd4,  // after 'E'
-    ModeExpSign  = 4'd5,  // after the E part's sign
-    ModeExp      = 4'd6,  // E digits
+    ModeInt      = 4'd2,   // integer digits
+    ModeFrac     = 4'd3,   // fraction digits, at least one
+    ModeExpStart = 4'd4,   // after 'E'
+    ModeExpSign  = 4'd5,   // after the E part's sign
+    ModeExp      = 4'd6,   // E digits
     ModeComment  = 4'd7,
-    ModeSlash    = 4'd8,  // one '/' seen
-    ModeStop     = 4'd9   // end of text or error emitted
+    ModeSlash    = 4'd8,   // one '/' seen
+    ModeStop     = 4'd9,   // end of text or error emitted
+    ModeDot      = 4'd10,  // after '.', no fraction digit yet
+    ModeBadSlash = 4'd11   // one '/' right after a malformed number
   } mode_e;
 
   // Token slot A: a word or number ended by this byte (or an error in its place).
@@ -227,8 +229,6 @@ module svf_lexer
   logic    [WordLenW-1:0] wlen_d;
   logic    [   MantW-1:0] mant_q;
   logic    [   MantW-1:0] mant_d;
-  logic                   ndig_q;  // a mantissa digit was seen
-  logic                   ndig_d;
   logic                   is_int_q;
   logic                   is_int_d;
   logic    [  SmallW-1:0] frac_q;
@@ -248,9 +248,10 @@ module svf_lexer
   logic    [  SmallW+3:0] expv_times10;
   logic                   expv_overflow;
   logic                   frac_full;
-  logic                   delim;
+  logic                   frac_mode;  // the digit is a fraction digit
   logic                   word_char;
   logic                   as_idle;  // the byte is handled as between tokens
+  logic                   num_bad;  // the byte ends a malformed number
 
   // Overflow is decided from the held mantissa and the digit, not from the sum, so the adder's
   // carry chain stays off the error and mode logic.
@@ -259,8 +260,7 @@ module svf_lexer
   assign expv_times10 = {expv_q, 3'b000} + {2'b00, expv_q, 1'b0} + (SmallW + 4)'(s2_hex_q);
   assign expv_overflow = expv_times10 > (SmallW + 4)'(ExpPartMax);
   assign frac_full = (frac_q == SmallMax);
-  assign delim = s2_cls_q inside {ClsSpace, ClsNewline, ClsSemi, ClsOpen, ClsClose, ClsBang,
-                                  ClsSlash};
+  assign frac_mode = mode_q inside {ModeDot, ModeFrac};
   assign word_char = s2_cls_q inside {ClsLetter, ClsDigit, ClsUnder};
 
   // The current word or number as slot A.
@@ -301,7 +301,6 @@ module svf_lexer
     wbuf_d = wbuf_q;
     wlen_d = wlen_q;
     mant_d = mant_q;
-    ndig_d = ndig_q;
     is_int_d = is_int_q;
     frac_d = frac_q;
     expv_d = expv_q;
@@ -309,9 +308,13 @@ module svf_lexer
     a_d = '0;
     b_d = '0;
     as_idle = 1'b0;
+    num_bad = 1'b0;
 
     if (s2_valid_q && (mode_q != ModeStop)) begin
-      // A word or number ends at a delimiter: emit it, then treat the byte as between tokens.
+      // A word or number ends at the first byte that cannot continue it: the word or complete
+      // number is emitted and that byte is handled as between tokens, where a sign or a byte
+      // outside the lexical table is an illegal character. A letter, digit, '_' or '.' right
+      // after a number is a syntax error instead.
       unique case (mode_q)
         ModeWord: begin
           if (word_char) begin
@@ -323,42 +326,42 @@ module svf_lexer
             end
           end else begin
             a_d = slot_a(1'b1, wbuf_q, '0, '0, '0, 1'b0, 1'b0, tok_line_q);
-            if (delim) begin
-              as_idle = 1'b1;
-            end else begin
-              b_d = slot_b(TokError, '0, ErrIllegalChar, line_q);
-            end
+            as_idle = 1'b1;
           end
         end
-        ModeInt, ModeFrac: begin
+        ModeInt, ModeDot, ModeFrac: begin
           if (s2_cls_q == ClsDigit) begin
+            if (frac_mode) begin
+              mode_d = ModeFrac;
+            end
             if (!mant_overflow) begin
               mant_d = mant_times10;
-              ndig_d = 1'b1;
-              if (mode_q == ModeFrac) begin
+              if (frac_mode) begin
                 if (frac_full) begin
                   b_d = slot_b(TokError, '0, ErrNumOverflow, tok_line_q);
                 end else begin
                   frac_d = frac_q + 1'b1;
                 end
               end
-            end else if (!((mode_q == ModeFrac) && (s2_hex_q == '0))) begin
-              // A fraction zero that no longer fits is dropped: the value stays exact.
+            end else if (!(frac_mode && (s2_hex_q == '0))) begin
+              // A fraction zero that no longer fits is dropped: the value stays exact, and the
+              // zero still counts as the digit the '.' needs after it.
               b_d = slot_b(TokError, '0, ErrNumOverflow, tok_line_q);
             end
-          end else if (s2_is_e_q && ndig_q) begin
+          end else if (mode_q == ModeDot) begin
+            // A '.' without a digit after it ("1.", "1.E3", a lone '.').
+            num_bad = 1'b1;
+          end else if (s2_is_e_q) begin
             mode_d   = ModeExpStart;
             is_int_d = 1'b0;
           end else if ((s2_cls_q == ClsDot) && (mode_q == ModeInt)) begin
-            mode_d   = ModeFrac;
+            mode_d   = ModeDot;
             is_int_d = 1'b0;
-          end else if (delim && ndig_q) begin
-            a_d = slot_a(1'b0, '0, mant_q, frac_q, '0, 1'b0, is_int_q, tok_line_q);
-            as_idle = 1'b1;
-          end else if (delim || (s2_cls_q inside {ClsLetter, ClsUnder, ClsDot})) begin
+          end else if (s2_cls_q inside {ClsLetter, ClsUnder, ClsDot}) begin
             b_d = slot_b(TokError, '0, ErrSyntax, line_q);
           end else begin
-            b_d = slot_b(TokError, '0, ErrIllegalChar, line_q);
+            a_d = slot_a(1'b0, '0, mant_q, frac_q, '0, 1'b0, is_int_q, tok_line_q);
+            as_idle = 1'b1;
           end
         end
         ModeExpStart, ModeExpSign, ModeExp: begin
@@ -372,11 +375,20 @@ module svf_lexer
           end else if ((mode_q == ModeExpStart) && (s2_cls_q == ClsSign)) begin
             mode_d = ModeExpSign;
             exp_neg_d = (s2_char_q == "-");
-          end else if ((mode_q == ModeExp) && delim) begin
+          end else if (mode_q != ModeExp) begin
+            // An E part without a digit.
+            num_bad = 1'b1;
+          end else if (s2_cls_q inside {ClsLetter, ClsUnder, ClsDot}) begin
+            b_d = slot_b(TokError, '0, ErrSyntax, line_q);
+          end else begin
             a_d = slot_a(1'b0, '0, mant_q, frac_q, expv_q, exp_neg_q, 1'b0, tok_line_q);
             as_idle = 1'b1;
-          end else if (delim || (s2_cls_q inside {ClsLetter, ClsUnder, ClsDot, ClsSign})) begin
-            b_d = slot_b(TokError, '0, ErrSyntax, line_q);
+          end
+        end
+        ModeBadSlash: begin
+          if (s2_cls_q == ClsSlash) begin
+            // A comment follows: the malformed number is the error.
+            b_d = slot_b(TokError, '0, ErrSyntax, tok_line_q);
           end else begin
             b_d = slot_b(TokError, '0, ErrIllegalChar, line_q);
           end
@@ -397,6 +409,24 @@ module svf_lexer
           as_idle = 1'b1;
         end
       endcase
+
+      // A malformed number is a syntax error at its line, unless the byte that ends it is an
+      // illegal character itself (a sign outside a number, a single '/', a byte outside the
+      // lexical table); a second sign right after the E part's sign stays inside the number.
+      if (num_bad) begin
+        unique case (s2_cls_q)
+          ClsOther: b_d = slot_b(TokError, '0, ErrIllegalChar, line_q);
+          ClsSign: begin
+            if (mode_q == ModeExpSign) begin
+              b_d = slot_b(TokError, '0, ErrSyntax, tok_line_q);
+            end else begin
+              b_d = slot_b(TokError, '0, ErrIllegalChar, line_q);
+            end
+          end
+          ClsSlash: mode_d = ModeBadSlash;
+          default:  b_d = slot_b(TokError, '0, ErrSyntax, tok_line_q);
+        endcase
+      end
 
       if (as_idle) begin
         mode_d = ModeIdle;
@@ -439,7 +469,6 @@ module svf_lexer
               mode_d = ModeInt;
               tok_line_d = line_q;
               mant_d = MantW'(s2_hex_q);
-              ndig_d = 1'b1;
               is_int_d = 1'b1;
               frac_d = '0;
               expv_d = '0;
@@ -450,10 +479,9 @@ module svf_lexer
             if (in_paren_q) begin
               b_d = slot_b(TokError, '0, ErrIllegalChar, line_q);
             end else begin
-              mode_d = ModeFrac;
+              mode_d = ModeDot;
               tok_line_d = line_q;
               mant_d = '0;
-              ndig_d = 1'b0;
               is_int_d = 1'b0;
               frac_d = '0;
               expv_d = '0;
@@ -479,16 +507,10 @@ module svf_lexer
       b_d = slot_b(TokEnd, '0, ErrNone, line_q);
       unique case (mode_q)
         ModeWord: a_d = slot_a(1'b1, wbuf_q, '0, '0, '0, 1'b0, 1'b0, tok_line_q);
-        ModeInt, ModeFrac: begin
-          if (ndig_q) begin
-            a_d = slot_a(1'b0, '0, mant_q, frac_q, '0, 1'b0, is_int_q, tok_line_q);
-          end else begin
-            b_d = slot_b(TokError, '0, ErrSyntax, line_q);
-          end
-        end
+        ModeInt, ModeFrac: a_d = slot_a(1'b0, '0, mant_q, frac_q, '0, 1'b0, is_int_q, tok_line_q);
         ModeExp: a_d = slot_a(1'b0, '0, mant_q, frac_q, expv_q, exp_neg_q, 1'b0, tok_line_q);
-        ModeExpStart, ModeExpSign: b_d = slot_b(TokError, '0, ErrSyntax, line_q);
-        ModeSlash: b_d = slot_b(TokError, '0, ErrIllegalChar, line_q);
+        ModeDot, ModeExpStart, ModeExpSign: b_d = slot_b(TokError, '0, ErrSyntax, tok_line_q);
+        ModeSlash, ModeBadSlash: b_d = slot_b(TokError, '0, ErrIllegalChar, line_q);
         default: ;
       endcase
     end
@@ -515,7 +537,6 @@ module svf_lexer
       wbuf_q <= '0;
       wlen_q <= '0;
       mant_q <= '0;
-      ndig_q <= 1'b0;
       is_int_q <= 1'b0;
       frac_q <= '0;
       expv_q <= '0;
@@ -541,7 +562,6 @@ module svf_lexer
       wbuf_q <= wbuf_d;
       wlen_q <= wlen_d;
       mant_q <= mant_d;
-      ndig_q <= ndig_d;
       is_int_q <= is_int_d;
       frac_q <= frac_d;
       expv_q <= expv_d;
