@@ -103,7 +103,8 @@ Back-pressure only; no byte is ever dropped:
 
 * a PUSH or PUSH_LAST write waits (PREADY low) while the staging register still holds bytes of the
   previous write; it then completes with PSLVERR, taking no byte, if the FIFO's free entries are
-  fewer than the enabled lanes, or if SRC = 1. PSTRB = 0 takes no byte and is no error (a PUSH_LAST without bytes marks no end);
+  fewer than the enabled lanes, or if SRC = 1. PSTRB = 0 takes no byte and, with SRC = 0, is no
+  error (a PUSH_LAST without bytes marks no end);
 * the stream port never takes a byte while SRC = 0.
 
 Bytes may be pushed before START; they wait in the FIFO. The lexer reads the FIFO only while the
@@ -124,7 +125,8 @@ LF, VT, FF
 ``!`` or ``//``    comment to the end of the line (the LF ends it); allowed anywhere, also inside
                    parentheses; any byte may appear in a comment
 letter             starts a word: letters, digits and ``_`` follow; at most 9 characters
-digit or ``.``     starts a number: ``digits [. digits] [E [+|-] digits]``
+digit or ``.``     starts a number: ``digits [. digits] [E [+|-] digits]``, also without the
+                   integer digits (``.5E3``)
 ``(``              opens a hex string: until ``)``, only hex digits (one token each), white space,
                    line breaks and comments
 ``)``              closes a hex string
@@ -132,10 +134,14 @@ digit or ``.``     starts a number: ``digits [. digits] [E [+|-] digits]``
 anything else      illegal character (error)
 ================== =================================================================================
 
-A word or number ends at the first byte that cannot continue it. A letter, digit, ``_`` or ``.``
-directly after a number (other than its ``E`` part), or an ``E`` not followed by an optional sign
-and at least one digit, is a syntax error. A ``.`` or ``+``/``-`` outside a number, a single ``/``,
-a ``(`` inside a hex string and any non-hex character inside one are illegal characters.
+A word or number ends at the first byte that cannot continue it; a ``.`` directly after a word
+starts a number. A letter, digit, ``_`` or ``.`` directly after a number (other than its ``E``
+part), a ``.`` that no digit follows (a malformed number: ``1.``, ``1.E1`` or a lone ``.``), or an
+``E`` not followed by an optional sign and at least one digit (``0E;``, ``0E+-``), is a syntax
+error at the number's line; where an illegal character ends such a malformed number (``0E#``,
+``.#``), the error is illegal character. A ``+`` or ``-`` outside a number (also right after the
+digits of an ``E`` part), a single ``/``, a ``(`` inside a hex string and any non-hex character
+inside one are illegal characters.
 
 Words are matched against a fixed table; anything else is an unknown word (a syntax error when the
 parser reaches it):
@@ -162,9 +168,11 @@ or an ``E`` part above 99 in magnitude. An *integer* is a number written without
 Lines count from 1; every LF adds one. A token's line is the line of its first character.
 
 End of text: the last token ends at the end-of-text byte. A text that ends inside a statement
-(after a command word and before its ``;``) or inside a hex string is a syntax error at the last
-line; one that ends after ``E``, after a lone ``.`` or after a single ``/`` is an error of that
-character's kind. A comment may run to the end of the text.
+(after a command word and before its ``;``) or inside a hex string is a syntax error at the line
+count at the end of the text, after any trailing line feeds (a text with k LFs: line k + 1); one
+that ends right after ``E`` or its sign, or after a ``.`` that no digit follows, is a syntax error,
+and one that ends after a single ``/`` an illegal character. A comment may run to the end of the
+text.
 
 5. Commands
 ===========
@@ -197,7 +205,8 @@ Hex strings. The first character after ``(`` is the most significant digit; the 
 bits 3..0. Bit i of a field (bit 0 is the first bit shifted) is bit i mod 4 of digit D-1-floor(i/4),
 where D is the number of digits. Leading zero digits are free (any number is accepted), missing
 leading digits read 0, ``()`` is the value 0. A one in a bit at or above the length is an error
-(value beyond length), reported at the digit that makes it so.
+(value beyond length), reported at the digit after which the value read so far has a one at or
+above the length (for ``(1F)`` on 4 bits, the ``F``).
 
 Capacities (configuration struct): SDR at most ``max_vector`` bits (default 8192), SIR at most
 ``max_ir`` (1024), each of HIR, HDR, TIR, TDR at most ``max_hdr`` (256). A longer length is an
@@ -233,7 +242,9 @@ the minimum by more than its own latency, and cannot check a maximum).
 FREQUENCY x HZ: the text's TCK_DIV becomes ceil(PCLK_HZ / (2·x)), so that TCK never exceeds x,
 clamped to [TCK_DIV, 65535] (TCK_DIV is the register, the board's fastest), a clamp sets
 STATUS.clamped; x = 0 gives 65535, clamped. ``FREQUENCY ;`` returns to TCK_DIV. PCLK_HZ is
-``Cfg.pclk_hz``.
+``Cfg.pclk_hz``. A clamping FREQUENCY sets STATUS.clamped when the parser has converted it and read
+its ``;``, which may be a statement ahead of the pins (section 8), so a FREQUENCY that an earlier
+error keeps from running may still have set it.
 
 6. On the pins
 ==============
@@ -389,7 +400,8 @@ code  cause                   detected at (ERR_LINE is the line of ...)
                               malformed in the lexer, a text that ends inside a statement
 2     unsupported             PIO, PIOMAP (the command word), TRST ON (the word ON)
 3     missing TDI             the ``;`` of a statement whose length changed without TDI
-4     value beyond length     the hex digit that puts a one at or above the length
+4     value beyond length     the hex digit after which the value read so far has a one at or
+                              above the length (section 5)
 5     vector too long         the length
 6     illegal path            the state that cannot be reached in one edge, or the last state
                               of a STATE that is not stable
@@ -397,7 +409,8 @@ code  cause                   detected at (ERR_LINE is the line of ...)
 8     guard trip              the command word of the statement whose edges were on the pins
 9     illegal character       the character
 10    word too long           the word (its tenth character is the error)
-11    number overflow         the number (also a RUNTEST time above 2^48 - 1 PCLK cycles)
+11    number overflow         the number (also a RUNTEST minimum time above 2^48 - 1 PCLK
+                              cycles; a MAXIMUM time is parsed and never converted)
 12    abort                   0 (ERR_CMD 0): ABORT while running
 ===== ======================= ===================================================================
 
@@ -424,7 +437,9 @@ offset  name           access fields                                            
 0x008   BUILD1         RO     [15:0] max_hdr, [23:16] fifo_depth                               --
 0x00C   BUILD2         RO     [15:0] tck_div_min, [31:16] BSR_LEN                              --
 0x010   CTRL           W/R    [0] START, [1] ABORT, [2] CLEAR (write 1, read 0); [8] SRC       0
-                              (0 PUSH, 1 stream, read back)
+                              (0 PUSH, 1 stream, read back); [2:0] are taken only with
+                              PSTRB[0] and [8] only with PSTRB[1] (a lane off: no action, SRC
+                              kept)
 0x014   STATUS         RO     [0] running, [1] waiting for text, [2] done, [3] error, [4]      --
                               landing active, [5] clamped, [6] synchronized, [7] end of text
                               read, [11:8] TAP state (follower), [12] BSR class
@@ -477,11 +492,13 @@ CLEAR    error, done and the error registers cleared, FIFO and staging emptied, 
 
 PSLVERR (the transfer has no effect on any state):
 
-* an unmapped address (reads and writes); a write to a read-only register;
+* an unmapped address (reads and writes), a PADDR that is not a multiple of 4 included; a write to
+  a read-only register;
 * CTRL with more than one of START, ABORT, CLEAR; START while running, while an error is latched,
   while the landing runs, or when the follower is not synchronized or not in Test-Logic-Reset or
-  Run-Test/Idle; CLEAR while running or while the landing runs; while running, any CTRL write but
-  ABORT, or one that changes SRC;
+  Run-Test/Idle; CLEAR while running or while the landing runs; while running, a CTRL write with
+  START or CLEAR, or one that changes SRC (one with no action and SRC unchanged is accepted and does
+  nothing);
 * PUSH or PUSH_LAST with SRC = 1, or with fewer free FIFO entries than enabled lanes;
 * while running or while the landing runs: writes to TCK_DIV, GEOM_DR, GEOM_IR, OPCODE, NON_BSR,
   MASK, SAFE and LOCK;
