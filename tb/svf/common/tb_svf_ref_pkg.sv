@@ -475,6 +475,26 @@ package tb_svf_ref_pkg;
       return t;
     endfunction
 
+    // Does the byte at i, ending a number, start no token of its own and no comment: an illegal
+    // character (a sign, a single "/" and any byte outside the lexical table)?
+    protected function bit illegal_at(int i);
+      byte c;
+      if (i >= src.len()) return 1'b0;
+      c = src[i];
+      if (is_space(c) || is_alpha(c) || is_digit(c)) return 1'b0;
+      if (c == "_" || c == "." || c == ";" || c == "(" || c == ")" || c == "!") return 1'b0;
+      if (c == "/" && at(i + 1) == "/") return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // A malformed number ("1.", a lone ".", an E part without a digit) that ends at pos: a
+    // syntax error at the number's line, or an illegal character where the byte that ends it is
+    // one ("0E#", ".#", and a sign: a sign outside a number is an illegal character).
+    protected function token_t malformed(int number_line);
+      if (illegal_at(pos)) return bad(CauseIllegalChar, line);
+      return bad(CauseSyntax, number_line);
+    endfunction
+
     // One token (SVF player specification, "Lexical rules").
     protected function token_t lex();
       token_t t;
@@ -505,7 +525,7 @@ package tb_svf_ref_pkg;
           pos++;
         end
         if (t.text.len() > lex_max_word) return bad(CauseWordTooLong, t.line);
-      end else if (is_digit(c) || (c == "." && is_digit(at(pos + 1)))) begin
+      end else if (is_digit(c) || c == ".") begin
         int frac;
         int e_val;
         bit e_neg;
@@ -525,11 +545,14 @@ package tb_svf_ref_pkg;
           pos++;
         end
         if (at(pos) == ".") begin
+          bit frac_digit;
           has_dot = 1'b1;
+          frac_digit = 1'b0;
           pos++;
           while (is_digit(
               at(pos)
           )) begin
+            frac_digit = 1'b1;
             if (t.mant * 10 + longint'(at(pos) - "0") > MantissaMax) begin
               // A fraction digit 0 that would overflow is dropped: the value stays exact.
               if (at(pos) != "0") overflow = 1'b1;
@@ -539,6 +562,9 @@ package tb_svf_ref_pkg;
             end
             pos++;
           end
+          // "digits [. digits]": a "." needs a digit after it (a dropped 0 is one), so "1.",
+          // "1.E3" and a lone "." are malformed numbers.
+          if (!frac_digit) return malformed(t.line);
         end
         if (upper(at(pos)) == "E") begin
           has_e = 1'b1;
@@ -547,8 +573,10 @@ package tb_svf_ref_pkg;
           if (at(pos) == "+" || at(pos) == "-") begin
             e_neg = (at(pos) == "-");
             pos++;
+            // Right after the E part's sign a second sign is still inside the malformed number.
+            if (at(pos) == "+" || at(pos) == "-") return bad(CauseSyntax, t.line);
           end
-          if (!is_digit(at(pos))) return bad(CauseSyntax, t.line);
+          if (!is_digit(at(pos))) return malformed(t.line);
           e_val = 0;
           while (is_digit(
               at(pos)
@@ -1230,6 +1258,21 @@ package tb_svf_ref_pkg;
       "err_tdo_mismatch",
       "err_guard_trip",
       "err_guard_state"
+  };
+
+  // Cases of the lexer's number rules (a "." right after a word, a sign after an exponent's
+  // digits, a "." without a digit after it), each played on its own by the top bench.
+  localparam int NumberCaseCount = 9;
+  localparam string NumberCaseNames[NumberCaseCount] = '{
+      "lex_dot_after_word",
+      "err_dot_after_word",
+      "err_sign_after_exponent",
+      "err_sign_after_exponent_unsigned",
+      "err_sign_after_exponent_freq",
+      "err_sign_after_exponent_plus",
+      "err_dot_without_digit",
+      "err_dot_before_exponent",
+      "err_dot_line"
   };
 
   function automatic string case_path(string name);

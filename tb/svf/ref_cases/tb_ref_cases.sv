@@ -119,6 +119,7 @@ module tb_ref_cases;
   // file states, and a legal file must make no Update-DR of an unsafe image.
   task automatic case_files();
     svf_ref m;
+    string  names[$];
     m = new();
     m.fol.dr_pre = 1;
     m.fol.dr_post = 1;
@@ -129,7 +130,10 @@ module tb_ref_cases;
     m.fol.safe[54] = 1'b1;
     m.fol.non_bsr_op[0] = 16'h0002;
     m.fol.non_bsr_en[0] = 1'b1;
-    for (int n = 0; n < CaseCount; n++) begin
+    names.delete();
+    for (int n = 0; n < CaseCount; n++) names.push_back(CaseNames[n]);
+    for (int n = 0; n < NumberCaseCount; n++) names.push_back(NumberCaseNames[n]);
+    foreach (names[n]) begin
       string text;
       bit ok;
       svf_cause_e exp_cause;
@@ -141,11 +145,11 @@ module tb_ref_cases;
       int err_edge;
       bit tdo_q[$];
       int unsigned violations_before;
-      text = read_text(case_path(CaseNames[n]), ok);
-      tb_util_pkg::check(ok, {"case ", CaseNames[n], ": file not readable"});
+      text = read_text(case_path(names[n]), ok);
+      tb_util_pkg::check(ok, {"case ", names[n], ": file not readable"});
       if (!ok) continue;
       ok = case_expectation(text, exp_cause, exp_line);
-      tb_util_pkg::check(ok, {"case ", CaseNames[n], ": no expectation on the first line"});
+      tb_util_pkg::check(ok, {"case ", names[n], ": no expectation on the first line"});
       chain3_reset();
       violations_before = safety.count();
       m.fol.power_on();
@@ -157,7 +161,7 @@ module tb_ref_cases;
       tb_util_pkg::check(cause == exp_cause && (cause == CauseNone || err_line == exp_line),
                          $sformatf(
                          "case %s: verdict %s line %0d, expected %s line %0d",
-                         CaseNames[n],
+                         names[n],
                          cause_name(
                              cause
                          ),
@@ -185,10 +189,10 @@ module tb_ref_cases;
       if (exp_cause == CauseNone) begin
         tb_util_pkg::check(
             safety.count() == violations_before, $sformatf(
-            "case %s: %0d safety violations", CaseNames[n], safety.count() - violations_before));
+            "case %s: %0d safety violations", names[n], safety.count() - violations_before));
       end
-      $display("case %-22s %5d edges, %3d commands, verdict %s line %0d", CaseNames[n],
-               m.edges.size(), m.commands, cause_name(cause), err_line);
+      $display("case %-22s %5d edges, %3d commands, verdict %s line %0d", names[n], m.edges.size(),
+               m.commands, cause_name(cause), err_line);
     end
   endtask
 

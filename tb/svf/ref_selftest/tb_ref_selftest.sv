@@ -289,7 +289,11 @@ module tb_ref_selftest;
     expect_text("syntax_paren", "SDR 8 TDI A5;", "-", "-", CauseSyntax, 1);
     expect_text("syntax_word", "STATE IDLE;\n\nFOO 3;", "-", "-", CauseSyntax, 3);
     expect_text("illegal_char", "STATE IDLE;\nSDR 8 TDI (A#);", "-", "-", CauseIllegalChar, 2);
-    expect_text("illegal_dot", "STATE IDLE;\nRUNTEST . 3 TCK;", "-", "-", CauseIllegalChar, 2);
+    // A lone "." is a malformed number: a syntax error, unless an illegal character ends it.
+    expect_text("lone_dot", "STATE IDLE;\nRUNTEST . 3 TCK;", "-", "-", CauseSyntax, 2);
+    expect_text("lone_dot_illegal", "STATE IDLE;\nRUNTEST .# 3 TCK;", "-", "-", CauseIllegalChar,
+                2);
+    expect_text("lone_dot_eot", "STATE IDLE;\nRUNTEST .", "-", "-", CauseSyntax, 2);
     expect_text("illegal_slash", "STATE IDLE; / comment\n", "-", "-", CauseIllegalChar, 1);
     expect_text("illegal_paren", "SDR 8 TDI (A(5);", "-", "-", CauseIllegalChar, 1);
     expect_text("word_too_long", "STATE IDLE;\nFREQUENCYX 1 HZ;", "-", "-", CauseWordTooLong, 2);
@@ -298,6 +302,42 @@ module tb_ref_selftest;
     expect_text("number_dots", "\nRUNTEST 1.5.2 SEC;", "-", "-", CauseSyntax, 2);
     expect_text("number_letter", "SDR 8X TDI (1);", "-", "-", CauseSyntax, 1);
     expect_text("length_fraction", "SDR 8.0 TDI (1);", "-", "-", CauseSyntax, 1);
+    // A word ends at the first byte that cannot continue it, so a "." right after a word starts
+    // a number.
+    expect_text("dot_after_word", "FREQUENCY.5E7 HZ;\nSTATE IDLE;", "0", "-", CauseNone, 0);
+    tb_util_pkg::check(model.edges[0].tck_div == 40 && model.clamps == 0, $sformatf(
+                       "dot_after_word: TCK_DIV %0d, expected 40 (5 MHz)", model.edges[0].tck_div));
+    expect_text("dot_after_word_runtest", "STATE IDLE; RUNTEST.5E-6 SEC;", "0", "-", CauseNone, 0);
+    tb_util_pkg::check(model.runs.size() == 1 && model.runs[0].min_cycles == 64'd200,
+                       "dot_after_word_runtest: 0.5 us is 200 PCLK cycles");
+    expect_text("dot_after_state", "RUNTEST IDLE.25E-6 SEC;", "0", "-", CauseNone, 0);
+    tb_util_pkg::check(model.runs.size() == 1 && model.runs[0].min_cycles == 64'd100,
+                       "dot_after_state: 0.25 us is 100 PCLK cycles");
+    expect_text("dot_after_word_enddr", "STATE IDLE;\nENDDR.5;", "-", "-", CauseSyntax, 2);
+    // A sign after the exponent's digits is outside the number: an illegal character. Right
+    // after "E" and its own sign it is still a malformed number.
+    expect_text("sign_after_exp_neg", "STATE IDLE;\nRUNTEST 5E-1+ SEC;", "-", "-", CauseIllegalChar,
+                2);
+    expect_text("sign_after_exp", "RUNTEST 5E1- SEC;", "-", "-", CauseIllegalChar, 1);
+    expect_text("sign_after_exp_digit", "FREQUENCY 1E7+5 HZ;", "-", "-", CauseIllegalChar, 1);
+    expect_text("sign_after_int", "RUNTEST 5+ SEC;", "-", "-", CauseIllegalChar, 1);
+    expect_text("sign_twice", "RUNTEST 5E+-1 SEC;", "-", "-", CauseSyntax, 1);
+    expect_text("e_semi", "RUNTEST 0E;", "-", "-", CauseSyntax, 1);
+    expect_text("e_illegal", "RUNTEST 0E# SEC;", "-", "-", CauseIllegalChar, 1);
+    expect_text("e_sign_illegal", "RUNTEST 0E+# SEC;", "-", "-", CauseIllegalChar, 1);
+    expect_text("e_sign_eot", "STATE IDLE;\n\nRUNTEST 1E-", "-", "-", CauseSyntax, 3);
+    // A "." needs a digit after it: "digits [. digits]". A fraction 0 that is dropped because
+    // the mantissa is full is still a digit.
+    expect_text("dot_no_digit", "FREQUENCY 1000000. HZ;", "-", "-", CauseSyntax, 1);
+    expect_text("dot_then_e", "FREQUENCY 1000000.E1 HZ;", "-", "-", CauseSyntax, 1);
+    expect_text("dot_no_digit_line", "RUNTEST 0.\n\n\n;", "-", "-", CauseSyntax, 1);
+    expect_text("dot_no_digit_semi", "STATE IDLE;\nRUNTEST 1 TCK 1.;", "-", "-", CauseSyntax, 2);
+    expect_text("dot_no_digit_eot", "STATE IDLE;\nRUNTEST 1.", "-", "-", CauseSyntax, 2);
+    expect_text("dot_no_digit_sign", "RUNTEST 1.+ SEC;", "-", "-", CauseIllegalChar, 1);
+    expect_text("dot_dropped_zero", "STATE IDLE;\nRUNTEST 4294967295.0E-16 SEC;", "0", "-",
+                CauseNone, 0);
+    tb_util_pkg::check(model.runs.size() == 1 && model.runs[0].min_cycles == 64'd172,
+                       "dot_dropped_zero: 4294967295E-16 s is 172 PCLK cycles");
     expect_text("length_zero", "SDR 0 TDI (0);", "-", "-", CauseSyntax, 1);
     expect_text("ir_too_long", "SIR 1025 TDI (0);", "-", "-", CauseTooLong, 1);
     expect_text("hdr_too_long", "HDR 257 TDI (0);", "-", "-", CauseTooLong, 1);

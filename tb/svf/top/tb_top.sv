@@ -221,6 +221,7 @@ module tb_top;
   always @(posedge tgt_tck) if (recording_times) edge_cycle.push_back(cycle);
 
   bit unused_slverr;
+  bit check_clamped_at_start;  // play_text reads STATUS right after START: clamped must be 0
 
   // +monitor=N: every N PCLK cycles, the state of the run (for debugging a hang).
   initial begin
@@ -294,6 +295,7 @@ module tb_top;
   initial begin
     feed_stop = 1'b0;
     feeding = 1'b0;
+    check_clamped_at_start = 1'b0;
     s_valid = 1'b0;
     s_data = 8'h00;
     s_last = 1'b0;
@@ -653,6 +655,11 @@ module tb_top;
     if (prefix_len > 0) feed(text.substr(0, prefix_len - 1), mode, prefix_len == text.len());
     start_cycle = cycle;
     reg_write(RegCtrl, (32'((mode >= FeedStreamFast) ? 1 : 0) << CtrlSrc) | (32'h1 << CtrlStart));
+    if (check_clamped_at_start) begin
+      reg_read(RegStatus, status);
+      tb_util_pkg::check(!status[StClamped], $sformatf(
+                         "%s: STATUS 0x%08h right after START, expected clamped 0", name, status));
+    end
     stop_edge = -1;
     feed_stop = 1'b0;
     feeding   = 1'b1;
@@ -1024,6 +1031,176 @@ module tb_top;
     reg_write(RegIrqStatus, 32'h3);
   endtask
 
+  // CTRL written with byte lanes disabled. The player is an APB4 slave (SVF player
+  // specification, "Block diagram" and "Pins"): PSTRB selects the byte lanes of PWDATA that a
+  // write updates, so START, ABORT and CLEAR (lane 0) and SRC (lane 1) change only with their
+  // lane. A CPU byte store reaches CTRL with its byte copied to every lane.
+  task automatic ctrl_lane_cases();
+    // STATUS bits an action would set: running (START), done, error, landing active (ABORT).
+    localparam logic [31:0] StActions = (32'h1 << StRunning) | (32'h1 << StDone) |
+        (32'h1 << StError) | (32'h1 << StLanding);
+    logic [31:0] value;
+    logic [31:0] status;
+    trace_t t;
+    bit landed;
+    reg_write(RegIrqStatus, 32'h3);
+    reg_write(RegIrqEn, 32'h3);
+    reg_read(RegCtrl, value);
+    tb_util_pkg::check(value == 32'h0, $sformatf("CTRL 0x%08h at rest, expected 0", value));
+    rec.start();
+    // A byte store of 0x01 to CTRL + 1: SRC becomes 1, the START bit of the disabled lane 0 is
+    // not taken.
+    bfm.write_expect(RegCtrl, 32'h0101_0101, 4'b0010, 1'b0);
+    reg_read(RegStatus, status);
+    tb_util_pkg::check(
+        (status & StActions) == 0, $sformatf(
+        "STATUS 0x%08h after a write of lane 1 only, expected no action taken", status));
+    reg_read(RegCtrl, value);
+    tb_util_pkg::check(value == (32'h1 << CtrlSrc), $sformatf(
+                       "CTRL 0x%08h after a byte store of 0x01 to CTRL + 1, expected SRC 1", value
+                       ));
+    // SRC 1, then a write of lane 0 only with PWDATA 0: SRC is kept.
+    bfm.write_expect(RegCtrl, 32'h0000_0000, 4'b0001, 1'b0);
+    reg_read(RegCtrl, value);
+    tb_util_pkg::check(value == (32'h1 << CtrlSrc), $sformatf(
+                       "CTRL 0x%08h after a write of lane 0 only, expected SRC kept at 1", value));
+    // Lane 1 enabled with PWDATA 0: SRC 0.
+    bfm.write_expect(RegCtrl, 32'h0000_0000, 4'b0010, 1'b0);
+    reg_read(RegCtrl, value);
+    tb_util_pkg::check(value == 32'h0, $sformatf(
+                       "CTRL 0x%08h after a write of 0 to lane 1, expected SRC 0", value));
+    // CLEAR in the disabled lane 0: the FIFO keeps the bytes pushed before it.
+    bfm.write_expect(RegPush, 32'h2020_2020, 4'hF, 1'b0);
+    wait_cycles(10);
+    reg_read(RegFifoLevel, value);
+    tb_util_pkg::check(value == 32'd4, $sformatf("FIFO_LEVEL %0d after a PUSH of 4 bytes", value));
+    bfm.write_expect(RegCtrl, 32'h0000_0004, 4'b1110, 1'b0);
+    wait_cycles(10);
+    reg_read(RegFifoLevel, value);
+    tb_util_pkg::check(value == 32'd4, $sformatf(
+                       "FIFO_LEVEL %0d after CLEAR in a disabled lane, expected 4 (no CLEAR)", value
+                       ));
+    // START and ABORT in the disabled lane 0: no action written, so neither an error for two
+    // actions nor an action; ABORT alone in the disabled lane 0 starts no landing.
+    bfm.write_expect(RegCtrl, 32'h0000_0003, 4'b1110, 1'b0);
+    bfm.write_expect(RegCtrl, 32'h0202_0202, 4'b0010, 1'b0);
+    wait_cycles(400);
+    reg_read(RegStatus, status);
+    tb_util_pkg::check(
+        (status & StActions) == 0, $sformatf(
+        "STATUS 0x%08h after START, ABORT or CLEAR in a disabled lane, expected no action", status
+        ));
+    reg_read(RegCtrl, value);
+    tb_util_pkg::check(value == 32'h0, $sformatf(
+                       "CTRL 0x%08h after writes of lane 1 with bit 8 low, expected SRC 0", value));
+    rec.stop();
+    rec.get(t);
+    tb_util_pkg::check(
+        t.edges.size() == 0, $sformatf(
+        "%0d TCK edges after CTRL writes with lane 0 disabled, expected none", t.edges.size()));
+    // CLEAR in lane 0 with bit 8 set in the disabled lane 1: the FIFO is emptied, SRC stays 0.
+    bfm.write_expect(RegCtrl, 32'h0000_0104, 4'b0001, 1'b0);
+    wait_cycles(10);
+    reg_read(RegFifoLevel, value);
+    tb_util_pkg::check(value == 32'd0, $sformatf(
+                       "FIFO_LEVEL %0d after CLEAR in lane 0, expected 0", value));
+    reg_read(RegCtrl, value);
+    tb_util_pkg::check(
+        value == 32'h0, $sformatf(
+        "CTRL 0x%08h after CLEAR with bit 8 in a disabled lane, expected SRC 0", value));
+    // ABORT in lane 0 while idle: the landing runs, from Test-Logic-Reset.
+    model.compile("", bench_snap);
+    rec.start();
+    bfm.write_expect(RegCtrl, 32'h0000_0002, 4'b0001, 1'b0);
+    wait_cycles(10);
+    wait_landed();
+    rec.stop();
+    rec.get(t);
+    landed = matches_with_landing(t, 0);
+    tb_util_pkg::check(
+        landed, $sformatf(
+        "%0d TCK edges after ABORT in lane 0 while idle, expected the landing", t.edges.size()));
+    // Running with SRC 0: an ABORT in lane 0 with bit 8 set in the disabled lane 1 changes no
+    // SRC, so it is an ABORT and is taken.
+    bfm.write_expect(RegCtrl, 32'h0000_0001, 4'b0001, 1'b0);
+    wait_cycles(20);
+    reg_read(RegStatus, status);
+    tb_util_pkg::check(status[StRunning] && status[StWaiting], $sformatf(
+                       "STATUS 0x%08h after START in lane 0, expected running and waiting", status
+                       ));
+    bfm.write_expect(RegCtrl, 32'h0000_0102, 4'b0001, 1'b0);
+    wait_cycles(10);
+    reg_read(RegErrCause, value);
+    tb_util_pkg::check(
+        value == 32'(CauseAbort), $sformatf(
+        "ERR_CAUSE %0d after ABORT in lane 0 while running, expected %0d", value, CauseAbort));
+    wait_landed();
+    reg_read(RegCtrl, value);
+    tb_util_pkg::check(value == 32'h0, $sformatf(
+                       "CTRL 0x%08h after the ABORT, expected SRC 0", value));
+    bfm.write_expect(RegCtrl, 32'h0000_0004, 4'b0001, 1'b0);
+    reg_write(RegIrqStatus, 32'h3);
+    // SRC 1: a START in lane 0 with PWDATA bit 8 low keeps SRC, and the stream port is ready.
+    reg_write(RegCtrl, 32'h1 << CtrlSrc);
+    bfm.write_expect(RegCtrl, 32'h0000_0001, 4'b0001, 1'b0);
+    wait_cycles(20);
+    reg_read(RegStatus, status);
+    tb_util_pkg::check(status[StRunning], $sformatf(
+                       "STATUS 0x%08h after START in lane 0, expected running", status));
+    reg_read(RegCtrl, value);
+    tb_util_pkg::check(value == (32'h1 << CtrlSrc), $sformatf(
+                       "CTRL 0x%08h after START in lane 0 only, expected SRC kept at 1", value));
+    tb_util_pkg::check(s_ready === 1'b1, "s_ready low while running with SRC 1 and the FIFO empty");
+    // A byte store of 0x02 to CTRL (ABORT) while running with SRC 1: lane 1 holds 0x02 but is
+    // disabled, so no SRC change; the ABORT is taken.
+    bfm.write_expect(RegCtrl, 32'h0202_0202, 4'b0001, 1'b0);
+    wait_cycles(10);
+    reg_read(RegErrCause, value);
+    tb_util_pkg::check(value == 32'(CauseAbort), $sformatf(
+                       "ERR_CAUSE %0d after a byte store of ABORT while running with SRC 1, expected %0d",
+                       value,
+                       CauseAbort
+                       ));
+    wait_landed();
+    reg_read(RegCtrl, value);
+    tb_util_pkg::check(value == (32'h1 << CtrlSrc), $sformatf(
+                       "CTRL 0x%08h after the ABORT, expected SRC 1", value));
+    bfm.write_expect(RegCtrl, 32'h0000_0004, 4'b0001, 1'b0);
+    reg_write(RegIrqStatus, 32'h3);
+    reg_read(RegStatus, status);
+    tb_util_pkg::check(!status[StError] && !status[StRunning], $sformatf(
+                       "STATUS 0x%08h after CLEAR in lane 0, expected idle", status));
+    bench_snap.state = TapReset;
+    bench_snap.synced = 1'b1;
+    bench_snap.bsr = 1'b0;
+  endtask
+
+  // STATUS.clamped is cleared by START (SVF player specification, "Registers") and reports a
+  // clamp of the text being played: a text without FREQUENCY after one whose FREQUENCY was
+  // clamped starts and ends with clamped 0. TCK_DIV 12; FREQUENCY 1E3 HZ asks for TCK_DIV
+  // 200000, clamped to 65535. In the first text the SDR's compare at bit 36 fails under IDCODE
+  // (an error while the FREQUENCY after it has been read); in the second it passes, so the text
+  // is done with the clamp in effect and ends with clamped 1.
+  task automatic clamp_start_cases();
+    string after;
+    after = "STATE IDLE; RUNTEST 4 TCK;\n";
+    reg_write(RegTckDiv, 32'd12);
+    model.tck_div_reg = 12;
+    play_text("clamp, then TDO mismatch",
+              "SDR 64 TDI(0)TDO(0000000000)MASK(1000000000);\nFREQUENCY 1E3 HZ;\n", FeedPushFast,
+              1'b1);
+    check_clamped_at_start = 1'b1;
+    play_text("text after a clamp and an error", after, FeedPushFast, 1'b1);
+    check_clamped_at_start = 1'b0;
+    play_text("clamp, done", "SDR 64 TDI(0)TDO(1000000000)MASK(1000000000);\nFREQUENCY 1E3 HZ;\n",
+              FeedPushFast, 1'b1);
+    check_clamped_at_start = 1'b1;
+    play_text("text after a clamp", after, FeedPushFast, 1'b1);
+    check_clamped_at_start = 1'b0;
+    reg_write(RegTckDiv, 32'(TckDiv));
+    model.tck_div_reg = TckDiv;
+  endtask
+
   initial begin
     string test;
     int unsigned seed;
@@ -1097,7 +1274,9 @@ module tb_top;
         run_case("persistence", FeedPushFast, 1'b1);
       end
       "pslverr": pslverr_cases();
-      default:   tb_util_pkg::check(1'b0, {"unknown test ", test});
+      "ctrl_lanes": ctrl_lane_cases();
+      "clamp_start": clamp_start_cases();
+      default: tb_util_pkg::check(1'b0, {"unknown test ", test});
     endcase
     $display("texts played: %0d", texts_run);
     $display("scan bits checked for pauses: %0d (largest gap %0d PCLK cycles at TCK_DIV %0d)",
