@@ -1172,20 +1172,23 @@ PCLK, synthesized netlist                   400 MHz, ASAP7, slow       ``make sy
                                                                        slack +804 ps, no failing
                                                                        path; 36,290 cells (5,649
                                                                        flops), 4,946 µm²
-PCLK after layout                           400 MHz, ASAP7, slow and   ``make pnr``: not measured;
-                                            fast corners               the first run, on an
-                                                                       earlier commit, met timing
-                                                                       through global routing
-                                                                       (setup +678 ps, hold
-                                                                       +32 ps, worst of WC and
-                                                                       BC, estimated parasitics)
-                                                                       and was killed in detailed
-                                                                       routing (known issues)
-synthesized netlist: one top-level test,    passes; every control      ``make netlist-check``
-and from X every control output known       output 0 or 1 and at its   (also at the end of
-after reset                                 reset level                ``make pnr``), 19 Dec 2026,
-                                                                       on a snapshot of the
-                                                                       working tree:
+PCLK after layout (routed, no DRC           400 MHz, ASAP7, slow and   ``make pnr``, 19 Dec 2026, on
+violation, delays on every port)            fast corners               this RTL with the SDC of
+                                                                       "Layout flow" below: every
+                                                                       net routed (40,609), no
+                                                                       router DRC violation; WC
+                                                                       setup +556 ps, hold
+                                                                       +61 ps; BC setup +801 ps,
+                                                                       hold +27 ps (extracted
+                                                                       parasitics, propagated
+                                                                       clock); 5,649 flops,
+                                                                       design area 5,339 µm², 43 %
+                                                                       utilization; 90 minutes of
+                                                                       flow, router at 12.7 GB
+synthesized netlist: one top-level test,    passes; every control      ``make netlist-check`` (at
+and from X every control output known       output 0 or 1 and at its   the end of ``make pnr``), 19
+after reset                                 reset level                Dec 2026, on the netlist of
+                                                                       the layout run above:
                                                                        trace_program_word passes
                                                                        on the netlist; from X the
                                                                        eight outputs known and at

@@ -48,8 +48,8 @@ Outside the per-landing checks:
   the slow corner; prints cells, area, worst setup slack and the ten worst paths.
 - `make netlist-check` (after `make synth`): the synthesized netlist from X in Icarus with the
   ASAP7 cell models, and one top-level test on the netlist.
-- `make pnr`: the whole layout flow at both corners with its report check, then the netlist check.
-  It has not completed a run yet (known issues).
+- `make pnr`: the whole layout flow at both corners with its report check, then the netlist check
+  (about 90 minutes of flow on 4 cores; the detailed router peaks near 13 GB).
 - `make coverage`: Verilator line and branch coverage of the RTL over the test list and the test
   plan's cover points. It has not completed a run over the whole list yet (known issues).
 
@@ -67,7 +67,10 @@ all with their dates.
 - Zero safety violations in the top-level tests, except those listed in the known issues;
   `make test`.
 - Synthesis at the slow corner: positive setup slack at 2500 ps (figures in the specification);
-  `make synth`. The layout figures are not measured yet.
+  `make synth`.
+- Layout at 400 MHz, delays on every port: every net routed, no router DRC violation, setup
+  +556 ps and hold +61 ps at WC, setup +801 ps and hold +27 ps at BC; the synthesized netlist
+  passes the netlist check; `make pnr`.
 
 ## SVF player (companion block)
 
