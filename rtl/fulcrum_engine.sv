@@ -1506,9 +1506,12 @@ module fulcrum_engine
       ((state_q inside {StScanHead, StScanShift, StScanTail, StStrobe}) && (role_q == RoleBusWrite))
       |-> cycle.valid)
   else $error("fulcrum_engine: bus write outside the command table");
-  // Only a bypass block enters the bypass, and only a flash operation sends the owed reset.
+  // Only a bypass block enters the bypass, and only a flash operation sends the owed reset. In
+  // the first cycle of a stop the driver's primitives still count as in flight (the flush drops
+  // them) while an ABORT has already made the operation ABORT.
   assert property (@(posedge clk_i) disable iff (in_reset)
-      ((inflight_q != '0) && head.bypass_set) |-> ((op_q == OpProgramBlock) && bypass_mode_q))
+      ((inflight_q != '0) && head.bypass_set) |-> (bypass_mode_q && ((op_q == OpProgramBlock) ||
+      (!running && (op_q == OpAbort)))))
   else $error("fulcrum_engine: bypass entry outside a bypass block");
   assert property (@(posedge clk_i) disable iff (in_reset)
       (running && (role_q == RoleBusWrite) && (seq_q == SeqRecover)) |-> (program_op || erase_op))
@@ -1539,9 +1542,16 @@ module fulcrum_engine
   assert property (@(posedge clk_i) disable iff (in_reset)
       (running && (state_d == StFlush) && !fault_in_op && word_window) |-> strobe_end_seen)
   else $error("fulcrum_engine: ABORT cut a word's program command");
-  // While an ABORT is held only the word's own bus writes go out: no polling, no next word.
+  // While an ABORT is held only the word's own bus writes go out: no polling, no next word. The
+  // one primitive queued behind the word's data strobe (the next word's first, or the polling's
+  // first when it was staged before the ABORT came) may still be handed over while that strobe
+  // runs: the flush at the strobe's end drops it before its first rising edge.
+  logic strobe_queued_last;  // the primitive handed over last is a word's data strobe
+  assign strobe_queued_last = (inflight_q == 2'(InflightMax)) ? tags_q[1].strobe_last :
+      ((inflight_q != '0) && tags_q[0].strobe_last);
   assert property (@(posedge clk_i) disable iff (in_reset)
-      (abort_held_q && transfer) |-> ((ptag_q.phase == PhaseWordBus) && !ptag_q.word_first))
+      (abort_held_q && transfer) |-> (((ptag_q.phase == PhaseWordBus) && !ptag_q.word_first) ||
+      strobe_queued_last))
   else $error("fulcrum_engine: primitive beyond the word handed over with an ABORT held");
   assert property (@(posedge clk_i) disable iff (in_reset) abort_held_q |-> !fifo_pop_o)
   else $error("fulcrum_engine: FIFO pop with an ABORT held");
