@@ -1,8 +1,8 @@
 // tb_flash: top-level tests of flash erase and unlock-bypass block programming (+test=NAME
 // +seed=N): SECTOR_ERASE, CHIP_ERASE, erase polling and its faults, ABORT and reset in an erase,
-// the bypass block and the bypass reset owed after a fault, ABORT in and around a word command's
-// window, counters, PSLVERR and the per-word figure. Expected values come from the flash model,
-// its write log, a scoreboard, the reference routines, the pins and the specification.
+// the bypass block, the bypass reset owed after a fault, ABORT in and around a word command's
+// window and in a bypass block's entry, counters, PSLVERR, the per-word figure. Expected values
+// come from the flash model, its log, a scoreboard, the reference routines, pins, specification.
 module tb_flash;
   timeunit 1ns; timeprecision 1ps;
   import fulcrum_pkg::*;
@@ -105,7 +105,21 @@ module tb_flash;
     h.apb_write_expect(RegCmd, 32'(op), 4'hF, 1'b1);
   endtask
 
+  // With idle_poll_gap set, STATUS is read that many PCLK cycles apart until busy clears (fewer
+  // APB transfers in long sweeps), then as usual; 0 (the default) reads it back to back.
+  int unsigned idle_poll_gap = 0;
+
   task automatic wait_idle(input int unsigned max_cycles);
+    if (idle_poll_gap > 0) begin
+      logic [31:0] status;
+      longint unsigned limit;
+      limit = h.cycle + max_cycles;
+      forever begin
+        reg_read(RegStatus, status);
+        if (!status[StBusy] || h.cycle >= limit) break;
+        repeat (idle_poll_gap) @(posedge h.dut.pclk_i);
+      end
+    end
     h.wait_not_busy(int'(max_cycles));
   endtask
 
@@ -1911,6 +1925,375 @@ module tb_flash;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Tests: ABORT in the entry of an unlock-bypass block. Specification, "Registers": CMD with
+  // ABORT is taken while busy; "Scan engine", 6.3: ABORT stops the operation at once (the entry
+  // is outside every word command's window) and the landing runs; "Bypass on a fault or ABORT":
+  // STATUS[24] is set when the entry's first primitive (the TMS run of its first scan) is handed
+  // to the driver, a bypass block's own reset writes leave it set through its entry, and while it
+  // is set the next PROGRAM_WORD makes the two reset writes before its own cycles. Every point
+  // starts from PRESETn at the defaults (TCK_DIV 20) and runs with the block's assertions on: one
+  // that fires stops the run before its result line. An ABORT's offset is counted in PCLK cycles
+  // from the rising edge at which WE# rose at the end of the second reset write (a block owing
+  // the reset) or at which the PROGRAM_BLOCK write completed (a block owing none) to the rising
+  // edge that completes the ABORT write. The pins tell where the ABORT fell: the engine's edges
+  // before the landing, counted from the entry's first edge (0, 1, 2: inside the TMS run).
+  // ---------------------------------------------------------------------------------------------
+  localparam int EntryOwedFirst = -4;  // in the second reset write's strobe
+  localparam int EntryOwedLast = 47;
+  localparam int EntryFreshLast = 49;
+  localparam int EntryBusLag = 2;  // PCLK cycles from a wait's end to the ABORT write's completion
+  localparam int unsigned EntryTmsEdges = 3;  // TMS 1,0,0 opens the entry's first scan
+  localparam int unsigned EntryIdlePollGap = 64;  // PCLK cycles between STATUS reads in waits
+
+  // The engine's edges before the landing after an ABORT that stops at once: the edges recorded
+  // when the ABORT write completed, or one more already on its way.
+  function automatic int unsigned entry_abort_finish(input int unsigned abort_rises);
+    return (landing_mismatch(abort_rises) == 0) ? abort_rises : abort_rises + 1;
+  endfunction
+
+  // The landing's first rising edge (record index first): after the ABORT, not before the driver
+  // is free (a strobe in progress completes its width and hold, "Safe landing"), and within a
+  // fall tick and a rise tick of the later of the two.
+  function automatic void expect_land_start_from(
+      input int unsigned first, input longint unsigned abort_cycle,
+      input longint unsigned driver_free, input string what);
+    longint unsigned from;
+    longint unsigned land;
+    from = (driver_free > abort_cycle) ? driver_free : abort_cycle;
+    land = (first < meter.rises) ? meter.rise_cycle[first] : 0;
+    tb_util_pkg::check(
+        first < meter.rises && land > abort_cycle && land >= driver_free &&
+            land <= from + 2 * TckDivFigure + LandStartSlack,
+        $sformatf(
+        "%s: the landing's first edge %0d cycles after ABORT, %0d after the driver is free",
+        what,
+        longint'(land) - longint'(abort_cycle),
+        longint'(land) - longint'(from)
+        ));
+  endfunction
+
+  // After the landing: EXTEST_ENTER, then a PROGRAM_WORD that makes the two reset writes first
+  // when the reset is owed, then its four cycles, programs its word and clears STATUS[24].
+  task automatic next_word_after_entry_abort(input bit owed, input string what);
+    logic [21:0] addr;
+    logic [15:0] data;
+    int unsigned stray_before;
+    string next;
+    next = {what, ": the next PROGRAM_WORD"};
+    extest_enter();
+    expect_bypass_owed(owed, {what, ": after EXTEST_ENTER"});
+    tb_util_pkg::check(!h.flash.is_busy() && !h.flash.in_bypass, {
+                       next, ": the flash not idle in read mode before it"});
+    stray_before = h.flash.stray_bypass_resets;
+    h.flash.clear_log();
+    exp_clear();
+    if (owed) exp_bypass_reset();
+    addr = random_addr_in(random_sector());
+    data = 16'($urandom);
+    exp_program_word(32'(addr), data);
+    meter.clear();
+    program_word(addr, data);
+    check_log(next);
+    expect_we_after_scans(0, owed ? 6 : 4, next);
+    // The flash's decoder takes 0x90, 0x00 in read mode as a reset and ignores it.
+    expect_equal(h.flash.stray_bypass_resets - stray_before, 32'(owed), {
+                 next, ": reset writes taken in read mode"});
+    expect_reg(RegFault, 32'h0, {next, ": FAULT"});
+    expect_reg(RegCntWords, 32'd1, {next, ": CNT_WORDS"});
+    expect_bypass_owed(1'b0, {next, ": STATUS[24] after it"});
+    tb_util_pkg::check(!h.flash.in_bypass && !h.flash.is_busy(), {
+                       next, ": the flash not in read mode after it"});
+    expect_parked({"after ", next});
+    check_flash(what);
+    check_flash_protocol(what);
+    tb_util_pkg::check(h.safety.count() == 0, $sformatf(
+                       "%s: %0d safety violations", what, h.safety.count()));
+  endtask
+
+  // The wait before an ABORT write: none (a write right after the last one starts in its slot),
+  // or delay cycles ending mid-cycle, so that each more cycle moves the write by one cycle.
+  task automatic wait_before_abort(input int unsigned delay);
+    if (delay > 0) begin
+      wait_pclk(delay - 1);
+      #(MidCycleDelay);
+    end
+  endtask
+
+  // A one-word bypass block at start: FLASH_ADDR, BYTE_COUNT 2, the word pushed, then the command.
+  task automatic start_one_word_block(input logic [21:0] start, input logic [15:0] word);
+    reg_write(RegFlashAddr, 32'(start));
+    reg_write(RegByteCount, 32'd2);
+    reg_write(RegFifoPush, 32'(word));
+    command(OpProgramBlock);
+  endtask
+
+  // One point owing the reset: a bypass block aborted in its word's polling owes it;
+  // the next bypass block makes the two reset writes and is aborted delay PCLK cycles after the
+  // second one's WE# falls. Returns the ABORT's offset and the entry's edges made before the
+  // landing.
+  task automatic entry_abort_owed_at(input int unsigned delay, output int offset,
+                                     output int unsigned entry_edges);
+    string what;
+    logic [21:0] start;
+    logic [15:0] word;
+    int unsigned exits_before;
+    int unsigned abort_rises;
+    int unsigned finish;
+    longint unsigned abort_cycle;
+    longint unsigned limit;
+    what = $sformatf("bypass block owing the reset, ABORT %0d cycles after a WE# fall", delay);
+    setup_board(TckDivFigure);
+    extest_enter();
+    reg_write(RegPollCtrl, 32'h3);
+    // The first block: its entry and its word, then ABORT at the first edge of the word's polling.
+    start = random_addr_in(random_sector());
+    word  = 16'($urandom);
+    h.flash.clear_log();
+    exp_clear();
+    meter.clear();
+    start_one_word_block(start, word);
+    wait_we_pulses(1'b1, 3 + 2, {what, ": first block"});
+    if (meter.we_fall_edge.size() == 3 + 2) begin
+      wait_rises_or_idle(meter.we_fall_edge[4] + 1, {what, ": first block"});
+    end
+    command(OpAbort);
+    wait_idle(OpTimeout);
+    expect_landed({what, ": after the first block's ABORT"}, 1'b0);
+    expect_reg(RegFault, 32'h0, {what, ": first block: FAULT"});
+    expect_bypass_owed(1'b1, {what, ": after the first block's ABORT"});
+    exp_unlock2();
+    exp_write(Cfg.unlock_addr3_rst, Cfg.bypass_enter_rst);
+    exp_write(32'(start), Cfg.unlock_cmd3_rst);
+    exp_write(32'(start), word);
+    check_log({what, ": first block"});
+    expect_programmed(32'(start), word);
+    extest_enter();
+    expect_bypass_owed(1'b1, {what, ": after EXTEST_ENTER"});
+    tb_util_pkg::check(!h.flash.is_busy() && h.flash.in_bypass, {
+                       what, ": the flash not idle in the bypass after the first block"});
+    // The second block: the two reset writes, then its entry; ABORT around the end of the second
+    // reset write.
+    exits_before = h.flash.bypass_exits;
+    reg_write(RegIrqStatus, 32'h3);
+    start = random_addr_in(random_sector());
+    word  = 16'($urandom);
+    h.flash.clear_log();
+    exp_clear();
+    meter.clear();
+    start_one_word_block(start, word);
+    limit = meter.cycle + OpTimeout;
+    while (meter.we_fall_cycle.size() < 2 && meter.cycle < limit) @(posedge h.dut.pclk_i);
+    tb_util_pkg::check(meter.we_fall_cycle.size() == 2, {
+                       what, ": the second reset write's WE# fall not seen"});
+    wait_before_abort(delay);
+    command(OpAbort);
+    abort_cycle = meter.cycle;
+    abort_rises = meter.rises;
+    wait_idle(OpTimeout);
+    if (meter.we_rise_cycle.size() >= 2) begin
+      offset = int'(longint'(abort_cycle) - longint'(meter.we_rise_cycle[1]));
+    end else begin
+      offset = int'(-1_000_000);
+    end
+    what = $sformatf("ABORT %0d cycles after the second owed reset write's WE# rise", offset);
+    expect_landed({"after ", what}, 1'b0);
+    expect_reg(RegFault, 32'h0, {what, ": FAULT"});
+    expect_reg(RegIrqStatus, 32'(1 << IrqDone), {what, ": IRQ_STATUS"});
+    expect_bypass_owed(1'b1, {what, ": after ABORT"});
+    // The two reset writes whole, nothing of the entry on the bus; the flash left the bypass.
+    expect_we_after_scans(0, 2, {what, ": the reset writes"});
+    exp_bypass_reset();
+    check_log({what, ": the reset writes"});
+    expect_equal(h.flash.bypass_exits - exits_before, 1, {what, ": the flash's bypass exits"});
+    tb_util_pkg::check(!h.flash.in_bypass, {what, ": the flash still in the bypass"});
+    // The engine's edges: the reset writes' scans, a prefix of the entry's scan, the landing.
+    finish = entry_abort_finish(abort_rises);
+    tb_util_pkg::check(
+        finish >= 2 * ScanEdges, $sformatf(
+        "%s: %0d engine edges, the reset writes make %0d", what, finish, 2 * ScanEdges));
+    expect_equal(scan_prefix_errors(finish), 0, {what, ": engine edges against whole DR scans"});
+    tb_util_pkg::check(landing_mismatch(finish) == 0, $sformatf(
+                       "%s: the record after engine edge %0d (of %0d) is not the landing",
+                       what,
+                       finish,
+                       meter.rises
+                       ));
+    if (meter.we_rise_cycle.size() >= 2) begin
+      expect_land_start_from(finish, abort_cycle, meter.we_rise_cycle[1] + strobe_hold_now, what);
+    end
+    entry_edges = (finish > 2 * ScanEdges) ? finish - 2 * ScanEdges : 0;
+    $display("%s: entry edges before the landing %0d, landing of %0d edges", what, entry_edges,
+             meter.rises - finish);
+    next_word_after_entry_abort(1'b1, what);
+  endtask
+
+  // One point owing no reset: a bypass block from PRESETn aborted delay PCLK cycles after its
+  // PROGRAM_BLOCK write completed. Returns the ABORT's offset, the entry's edges made before the
+  // landing and STATUS[24] after it.
+  task automatic entry_abort_fresh_at(input int unsigned delay, output int offset,
+                                      output int unsigned entry_edges, output bit owed);
+    string what;
+    logic [21:0] start;
+    logic [15:0] word;
+    logic [31:0] status;
+    int unsigned abort_rises;
+    int unsigned finish;
+    longint unsigned block_cycle;
+    longint unsigned abort_cycle;
+    setup_board(TckDivFigure);
+    extest_enter();
+    reg_write(RegPollCtrl, 32'h3);
+    reg_write(RegIrqStatus, 32'h3);
+    expect_bypass_owed(1'b0, "bypass block owing no reset: before it");
+    start = random_addr_in(random_sector());
+    word  = 16'($urandom);
+    h.flash.clear_log();
+    exp_clear();
+    meter.clear();
+    start_one_word_block(start, word);
+    block_cycle = meter.cycle;
+    wait_before_abort(delay);
+    command(OpAbort);
+    abort_cycle = meter.cycle;
+    abort_rises = meter.rises;
+    wait_idle(OpTimeout);
+    offset = int'(abort_cycle - block_cycle);
+    what   = $sformatf("ABORT %0d cycles after a bypass PROGRAM_BLOCK owing no reset", offset);
+    expect_landed({"after ", what}, 1'b0);
+    expect_reg(RegFault, 32'h0, {what, ": FAULT"});
+    expect_reg(RegIrqStatus, 32'(1 << IrqDone), {what, ": IRQ_STATUS"});
+    expect_equal(meter.we_fall_edge.size(), 0, {what, ": WE# pulses"});
+    check_log(what);
+    tb_util_pkg::check(!h.flash.in_bypass, {what, ": the flash in the bypass"});
+    finish = entry_abort_finish(abort_rises);
+    expect_equal(scan_prefix_errors(finish), 0, {what, ": engine edges against a DR scan"});
+    tb_util_pkg::check(landing_mismatch(finish) == 0, $sformatf(
+                       "%s: the record after engine edge %0d (of %0d) is not the landing",
+                       what,
+                       finish,
+                       meter.rises
+                       ));
+    expect_land_start_from(finish, abort_cycle, 0, what);
+    // An entry edge on the pins means its first primitive was handed to the driver, which sets
+    // STATUS[24]; with no edge the pins cannot tell whether it had been handed.
+    reg_read(RegStatus, status);
+    owed = status[StatusBypassBit];
+    if (finish > 0) expect_bypass_owed(1'b1, {what, ": after ABORT"});
+    entry_edges = finish;
+    $display("%s: entry edges before the landing %0d, landing of %0d edges, STATUS[24] %0d", what,
+             entry_edges, meter.rises - finish, owed);
+    next_word_after_entry_abort(owed, what);
+  endtask
+
+  // Entry edges made before the landing, by class: 0, 1, 2 (inside the TMS run), 3 or more.
+  function automatic int unsigned entry_class(input int unsigned edges);
+    return (edges < EntryTmsEdges) ? edges : EntryTmsEdges;
+  endfunction
+
+  function automatic string entry_classes_text(input int unsigned classes[EntryTmsEdges+1]);
+    return $sformatf(
+        "%0d with no entry edge, %0d with 1, %0d with 2, %0d with 3 or more",
+        classes[0],
+        classes[1],
+        classes[2],
+        classes[EntryTmsEdges]
+    );
+  endfunction
+
+  // A sweep of ABORT offsets, each point from PRESETn: +abort_first, +abort_last, +abort_step
+  // choose them. By default: owing the reset, every offset of -4..47; owing none, every offset
+  // from the earliest the bus allows (no wait after the PROGRAM_BLOCK write; also the start where
+  // no +abort_first is given) to 49. The wait that gives an offset is learned from the points run
+  // (each point measures its own offset); a point that missed its target counts with its own
+  // offset, and every target must be reached. With +span_tms_run the points must include ABORTs
+  // after the entry's first, second and third edge.
+  task automatic test_abort_bypass_entry(input bit owed_case);
+    string name;
+    int first;
+    int last;
+    int step;
+    int lag;
+    int target;
+    int attempts;
+    int missing;
+    bit find_earliest;
+    bit span;
+    int unsigned runs;
+    int unsigned classes[EntryTmsEdges+1];
+    int unsigned no_edge_owed;
+    bit seen[int];
+    name = owed_case ? "owed reset" : "owing no reset";
+    idle_poll_gap = EntryIdlePollGap;
+    find_earliest = !$value$plusargs("abort_first=%d", first);
+    if (find_earliest) first = owed_case ? EntryOwedFirst : 0;
+    if (owed_case) find_earliest = 1'b0;
+    if (!$value$plusargs("abort_last=%d", last)) last = owed_case ? EntryOwedLast : EntryFreshLast;
+    if (!$value$plusargs("abort_step=%d", step)) step = 1;
+    span = $test$plusargs("span_tms_run");
+    tb_util_pkg::check(step >= 1 && first <= last, $sformatf(
+                       "%s: no sweep %0d..%0d step %0d", name, first, last, step));
+    if (step < 1) step = 1;
+    // The offset less the wait, a guess to start with: the owed case's trigger is the second
+    // reset write's WE# falling edge, seen one cycle after the meter records it.
+    lag = owed_case ? EntryBusLag + 1 - int'(Cfg.strobe_width_rst) : EntryBusLag;
+    runs = 0;
+    no_edge_owed = 0;
+    attempts = 0;
+    foreach (classes[c]) classes[c] = 0;
+    target = first;
+    while (target <= last) begin
+      int delay;
+      int offset;
+      int unsigned edges;
+      bit owed;
+      if (!find_earliest && (seen.exists(target) || attempts >= 3)) begin
+        target += step;
+        attempts = 0;
+        continue;
+      end
+      delay = find_earliest ? 0 : target - lag;
+      if (delay < 0) begin
+        attempts = 3;
+        continue;
+      end
+      if (owed_case) begin
+        entry_abort_owed_at(delay, offset, edges);
+        owed = 1'b1;
+      end else begin
+        entry_abort_fresh_at(delay, offset, edges, owed);
+      end
+      seen[offset] = 1'b1;
+      classes[entry_class(edges)]++;
+      if (edges == 0 && owed) no_edge_owed++;
+      lag = offset - delay;
+      attempts++;
+      runs++;
+      if (find_earliest) begin
+        find_earliest = 1'b0;
+        first = offset;
+        target = offset;
+        attempts = 0;
+      end
+    end
+    missing = 0;
+    for (int t = first; t <= last; t += step) if (!seen.exists(t)) missing++;
+    tb_util_pkg::check(
+        missing == 0, $sformatf(
+        "%s: %0d offsets of %0d..%0d step %0d not reached", name, missing, first, last, step));
+    if (span) begin
+      tb_util_pkg::check(
+          classes[1] > 0 && classes[2] > 0 && classes[EntryTmsEdges] > 0, {
+          name, ": the ABORT points do not span the entry's TMS run: ", entry_classes_text(classes)
+          });
+    end
+    $display("%s: %0d points, offsets %0d..%0d step %0d: %s", name, runs, first, last, step,
+             entry_classes_text(classes));
+    $display("%s: STATUS[24] set after %0d of the %0d points with no entry edge", name,
+             no_edge_owed, classes[0]);
+    h.finish(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Tests: registers, PSLVERR, reset in operation, random.
   // ---------------------------------------------------------------------------------------------
   task automatic test_pslverr_flash();
@@ -2133,6 +2516,8 @@ module tb_flash;
       "abort_window": test_abort_window();
       "trace_abort_window": test_trace_abort_window();
       "abort_window_random": test_abort_window_random(ops);
+      "abort_bypass_entry_owed": test_abort_bypass_entry(1'b1);
+      "abort_bypass_entry_fresh": test_abort_bypass_entry(1'b0);
       "pslverr_flash": test_pslverr_flash();
       "reset_mid_erase": test_reset_mid_erase();
       "random": test_random(ops);
