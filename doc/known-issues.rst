@@ -24,17 +24,13 @@ Features not yet built
   but ABORT is taken while busy (proof ``engine_busy_cmd``) has no Verilator run on the engine:
   the engine's own assertion stops a simulation that sends it a command while busy, which the
   interface excludes; the register-file bench checks the rule where commands are accepted.
-* ``make pnr`` has not completed a run, so PCLK at 400 MHz after layout is not measured. The first
-  run (on an earlier commit of this RTL, before the fail-safe class and the registered store
-  reads) met timing through global routing (setup +678 ps, hold +32 ps, worst of WC and BC, with
-  estimated parasitics) and was killed in its first detailed-routing iteration, at 90 % with 5789
-  open violations, after 1 h 30 min with the router at 11 GB on a machine shared with other jobs
-  (signal 9, most likely out of memory). Its route and DRC report checks in flow/pnr_check.py have
-  therefore never read a real report.
 * The netlist checks (``make netlist-check``) run on the synthesized netlist, not the routed one.
   Icarus watches 400 PCLK cycles after reset, not the whole resync landing (about an hour at its
   speed on the netlist; ``GATE_RESET_CYCLES=20000`` runs it); only one top-level test runs on the
   netlist; a build with RAM macros has no macro models in the check yet.
+* ``make pnr`` has passed once (specification, "Targets"), on the default configuration only: the
+  SVF player has not been synthesized or laid out, and no build with RAM macros (BSR_LEN above
+  512) has been through the layout flow.
 * The macro path (``fulcrum_ram_1r1w`` above 4096 bits on fakeregfile_128x64, and the
   ``fulcrum_bsr_store`` map behind it from BSR_LEN 513 on; specification, "Storage") is tested in
   simulation by tb/unit/ram_1r1w, tb/unit/bsr_store (513 and 1024 cells) and tb/top/wide
@@ -49,14 +45,13 @@ Known failing tests
 ===================
 
 * ``formal_sva_engine_s1`` and ``formal_sva_engine_random_state`` (tb/formal/sva_engine): the
-  engine's own assertion "primitive beyond the word handed over with an ABORT held" fires under
-  the bench's random driver handshakes (the bench's ABORT property does not fire). A likely
-  reading, not confirmed: with the driver's ready held low at random, a next-word primitive that
-  the engine staged before the ABORT was held is taken while it is held; the specification lets
-  such a primitive be dropped by the flush before its first rising edge, so the assertion may be
-  stricter than the rule. Whether the assertion or the engine is wrong is not settled; the
-  top-level ABORT tests (tb/top/flash, tb/unit/engine) pass with the real driver.
-
+  bench's own driver model is wrong. It records the newest primitive handed over as the active
+  one, so it answers a word's data strobe with ``done`` and no ``strobe_end``, which the TAP
+  driver never does (specification, "Scan engine", 6.1). The engine's word window then never
+  closes, a later ABORT stays held, and both the bench's ABORT property and the engine's
+  assertion "primitive beyond the word handed over with an ABORT held" fire. With the model
+  corrected in a copy of the bench (seeds 1 to 5), neither fires on this RTL; the bench itself is
+  not corrected yet. Found by reading the bench and the driver, and by that copy.
 
 * ``random_init_s2`` and ``random_init_s51`` (tb/top/legacy): the chain model starts every device
   in its own random TAP state. The UNKNOWN landing after PRESETn assumes the devices are in one
@@ -122,6 +117,26 @@ Limitations by design
   no effect, ``TRST ON``, PIO and PIOMAP are errors (unsupported), and a RUNTEST with a minimum
   time pauses TCK for a few ticks before its run edges. A text scanning under an instruction that
   is not BYPASS and not in NON_BSR with a length other than L trips the guard (error).
+* SVF player, PUSH staging and SRC (found by reading the register file, not run): CTRL may set
+  SRC to 1 while the PUSH staging register still holds bytes of the last PUSH. The staging drains
+  only while SRC is 0, and a PUSH waits (PREADY low) while it holds bytes, so the next PUSH
+  stalls the APB bus until PRESETn (a hang); had SRC returned to 0 first, the held bytes would
+  enter the FIFO after the stream's bytes, out of text order.
+* SVF player, number overflow against a later malformation: in ``RUNTEST 4294967296X TCK;`` or
+  ``RUNTEST 1E100X SEC;`` the player reports number overflow (11), at the overflowing digit, and
+  the reference interpreter a syntax error (1), at the end of the number. The specification
+  ("Lexical rules") does not say which wins; no test has such a text.
+* SVF player, tick period across texts (seen by a test, not checked by it): after a text that ends
+  at CUR_TCK_DIV 65535, the next text's first edges came about 65,600 PCLK cycles after START,
+  as if the old tick period ran out first. The bench checks lower bounds on timing only.
+* FIFO_PUSH in the cycle after a PROGRAM_BLOCK stops (found by reading the register file and the
+  engine, not run): the FIFO is emptied one cycle after the stop, so a push accepted in that cycle
+  is lost without PSLVERR (specification, "Faults").
+* CHAIN_CHECK with NON_BSR entry 1 disabled on a target whose 0111 selects the BSR (found by
+  reading the engine, not run): the specification ("TAP follower") and the limitation above say
+  the guard ends the device-count fill with a scan-length fault; the engine's device-count check
+  at the end of the fill (a chain-length fault) comes first, before any exit edge reaches the
+  guard. Which cause is latched has not been seen in a run.
 * ERASE_POLL_MAX's reset value (200 s at TCK_DIV 20) is reasoned from a typical sector-erase
   figure (specification, "Scan engine", 6.3); the maximum chip-erase time of a 64-Mbit part was
   not found, so a worst-case chip erase may need a larger ERASE_POLL_MAX.
