@@ -1,8 +1,8 @@
 // tb_flash: top-level tests of flash erase and unlock-bypass block programming (+test=NAME
-// +seed=N): SECTOR_ERASE, CHIP_ERASE, erase polling and its faults, ABORT and reset in an erase,
-// the bypass block, the bypass reset owed after a fault, ABORT in and around a word command's
-// window and in a bypass block's entry, counters, PSLVERR, the per-word figure. Expected values
-// come from the flash model, its log, a scoreboard, the reference routines, pins, specification.
+// +seed=N): erases, erase polling and its faults, ABORT and reset in an erase, the bypass block,
+// the bypass reset owed after a fault, ABORT in and around a word command's window, in a bypass
+// block's entry and held while the next word is queued, counters, PSLVERR, the per-word figure.
+// Expected values come from the flash model, its log, a scoreboard, the reference routines, pins.
 module tb_flash;
   timeunit 1ns; timeprecision 1ps;
   import fulcrum_pkg::*;
@@ -2294,6 +2294,299 @@ module tb_flash;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Tests: ABORT held by the word command in an unlock-bypass block without polling (POLL_CTRL 2).
+  // Specification, "Scan engine", 6.3, "The word command is not split by ABORT": an ABORT accepted
+  // in a word's window takes effect when WE# rises at the end of that word's data write; the data
+  // write completes (its scan and its strobe), and the next word's first primitive, handed to the
+  // driver during that strobe (queued one ahead), is dropped by the flush before its first rising
+  // edge; the word so completed counts in no counter (6.4), the FIFO is emptied, STATUS[24] stays
+  // set (no exit writes) and the landing runs ("Safe landing"). The next operation sends the owed
+  // reset ("Bypass on a fault or ABORT"). Every point starts from PRESETn at the defaults (TCK_DIV
+  // 20) with the block's assertions on. The data write of the aimed word is located from the pins:
+  // from the block's start in Run-Test/Idle every bus write is one DR scan of L + 5 rising edges,
+  // the entry makes three, each word two, so the aimed word w's data write is bus write 3 + 2w + 1
+  // and its last rising edge is record index (3 + 2w + 2) (L + 5) - 1. An ABORT's offset is counted
+  // in PCLK cycles from that rising edge to the rising edge that completes the ABORT write.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned HeldWords = 4;  // pushed before the block: the aimed word is not the last
+  localparam int HeldFirst = -60;
+  localparam int unsigned HeldTriggerEdges = 3;  // the wait starts this many edges before the last
+  // The default sweep ends this many PCLK cycles after the data write's WE# rising edge.
+  localparam int HeldEdgeSlack = 1;
+
+  // The pins and the registers after a held ABORT: words whole words of the block were made (the
+  // entry, then two bus writes per word), the last of them completed under the ABORT.
+  task automatic expect_held_ending(input logic [21:0] start, input logic [15:0] words[],
+                                    input int unsigned ended, input longint unsigned abort_cycle,
+                                    input string what);
+    int unsigned pulses;
+    int unsigned finish;
+    logic [31:0] status;
+    pulses = 3 + 2 * ended;
+    finish = pulses * ScanEdges;
+    expect_we_after_scans(0, pulses, {what, ": bus writes whole"});
+    expect_equal(scan_prefix_errors(finish), 0, {what, ": engine edges against whole DR scans"});
+    tb_util_pkg::check(landing_mismatch(finish) == 0, $sformatf(
+                       "%s: the record after engine edge %0d (of %0d) is not the landing",
+                       what,
+                       finish,
+                       meter.rises
+                       ));
+    if (meter.we_rise_cycle.size() == pulses) begin
+      expect_land_start_from(finish, abort_cycle, meter.we_rise_cycle[pulses-1] + strobe_hold_now,
+                             what);
+    end
+    // The flash: the entry and the words made, nothing of the next word, still in the bypass. It
+    // programs the last word on its TCK timer, so its store is checked after the next TCK edges.
+    exp_unlock2();
+    exp_write(Cfg.unlock_addr3_rst, Cfg.bypass_enter_rst);
+    for (int unsigned w = 0; w < ended; w++) begin
+      exp_write(32'(start) + w, Cfg.unlock_cmd3_rst);
+      exp_write(32'(start) + w, words[w]);
+      expect_programmed(32'(start) + w, words[w]);
+    end
+    check_log(what);
+    tb_util_pkg::check(h.flash.in_bypass, {what, ": the flash not in the bypass"});
+    // Registers: the word under the ABORT counts in no counter; the words before it as usual.
+    expect_landed({"after ", what}, 1'b0);
+    expect_reg(RegFault, 32'h0, {what, ": FAULT"});
+    expect_reg(RegIrqStatus, 32'(1 << IrqDone), {what, ": IRQ_STATUS"});
+    expect_reg(RegCntWords, 32'(ended - 1), {what, ": CNT_WORDS"});
+    expect_reg(RegCntPollTck, 32'h0, {what, ": CNT_POLL_TCK"});
+    if (ended == 1) begin
+      expect_reg(RegCntWordTck, 32'h0, {what, ": CNT_WORD_TCK"});
+      expect_reg(RegCntWordPclk, 32'h0, {what, ": CNT_WORD_PCLK"});
+    end else begin
+      int unsigned counted_first;
+      int unsigned counted_strobe;
+      counted_first  = (3 + 2 * (ended - 2)) * ScanEdges;
+      counted_strobe = 3 + 2 * (ended - 2) + 1;
+      expect_reg(RegCntWordTck, 32'(2 * ScanEdges), {what, ": CNT_WORD_TCK"});
+      if (counted_strobe < meter.we_rise_cycle.size() && counted_first < meter.rises) begin
+        expect_reg(RegCntWordPclk,
+                   32'(meter.we_rise_cycle[counted_strobe] - meter.rise_cycle[counted_first]), {
+                   what, ": CNT_WORD_PCLK of the last counted word against the pins"});
+      end
+    end
+    reg_read(RegStatus, status);
+    expect_equal(status[StFifoLsb+:8], 0, {what, ": STATUS FIFO level"});
+    expect_bypass_owed(1'b1, {what, ": after ABORT"});
+    tb_util_pkg::check(h.safety.count() == 0, $sformatf(
+                       "%s: %0d safety violations", what, h.safety.count()));
+  endtask
+
+  // After the landing: EXTEST_ENTER (the flash has then programmed the words made, ended of them,
+  // and holds exactly those), then a PROGRAM_WORD with polling that makes the two owed reset
+  // writes (the flash leaves the bypass), then its four cycles, and programs its word.
+  task automatic recover_after_held_abort(input int unsigned ended,
+                                          input int unsigned programmed_before, input string what);
+    logic [21:0] addr;
+    logic [15:0] data;
+    int unsigned exits_before;
+    int unsigned stray_before;
+    string next;
+    next = {what, ": the next PROGRAM_WORD"};
+    reg_write(RegPollCtrl, 32'h1);
+    extest_enter();
+    expect_bypass_owed(1'b1, {what, ": after EXTEST_ENTER"});
+    tb_util_pkg::check(h.flash.in_bypass && !h.flash.is_busy(), {
+                       next, ": the flash not idle in the bypass before it"});
+    expect_equal(h.flash.programmed_words - programmed_before, ended, {
+                 what, ": flash words programmed"});
+    check_flash(what);
+    exits_before = h.flash.bypass_exits;
+    stray_before = h.flash.stray_bypass_resets;
+    h.flash.clear_log();
+    exp_clear();
+    exp_bypass_reset();
+    addr = random_addr_in(random_sector());
+    data = 16'($urandom);
+    exp_program_word(32'(addr), data);
+    meter.clear();
+    program_word(addr, data);
+    check_log(next);
+    expect_we_after_scans(0, 6, next);
+    expect_equal(h.flash.bypass_exits - exits_before, 1, {next, ": the flash's bypass exits"});
+    expect_equal(h.flash.stray_bypass_resets - stray_before, 0, {
+                 next, ": reset writes taken in read mode"});
+    expect_reg(RegFault, 32'h0, {next, ": FAULT"});
+    expect_reg(RegCntWords, 32'd1, {next, ": CNT_WORDS"});
+    expect_bypass_owed(1'b0, {next, ": STATUS[24] after it"});
+    tb_util_pkg::check(!h.flash.in_bypass && !h.flash.is_busy(), {
+                       next, ": the flash not in read mode after it"});
+    expect_parked({"after ", next});
+    check_flash(next);
+    check_flash_protocol(what);
+    tb_util_pkg::check(h.safety.count() == 0, $sformatf(
+                       "%s: %0d safety violations", what, h.safety.count()));
+  endtask
+
+  // One point: a bypass block of HeldWords words without polling from PRESETn, ABORT delay PCLK
+  // cycles after the wait's trigger (HeldTriggerEdges edges before the last rising edge of word
+  // aim's data write). Returns the ABORT's offset, the offset of that data write's WE# rising edge
+  // and the words made.
+  task automatic held_abort_at(input int unsigned aim, input int unsigned delay, output int offset,
+                               output int rise_offset, output int unsigned ended);
+    string what;
+    logic [21:0] start;
+    logic [15:0] words[];
+    logic [31:0] held_status;
+    int unsigned data_pulse;
+    int unsigned last_edge;
+    int unsigned programmed_before;
+    int unsigned pulses;
+    longint unsigned abort_cycle;
+    longint unsigned status_cycle;
+    setup_board(TckDivFigure);
+    extest_enter();
+    reg_write(RegPollCtrl, 32'h2);
+    reg_write(RegIrqStatus, 32'h3);
+    expect_bypass_owed(1'b0, "held ABORT: before the block");
+    start = random_addr_in(random_sector());
+    words = new[HeldWords];
+    foreach (words[w]) words[w] = 16'($urandom);
+    data_pulse = 3 + 2 * aim + 1;
+    last_edge = (data_pulse + 1) * ScanEdges - 1;
+    programmed_before = h.flash.programmed_words;
+    h.flash.clear_log();
+    exp_clear();
+    meter.clear();
+    reg_write(RegFlashAddr, 32'(start));
+    reg_write(RegByteCount, 2 * HeldWords);
+    foreach (words[w]) reg_write(RegFifoPush, 32'(words[w]));
+    command(OpProgramBlock);
+    wait_rises_or_idle(last_edge + 1 - HeldTriggerEdges, "held ABORT: the wait's trigger");
+    wait_before_abort(delay);
+    command(OpAbort);
+    abort_cycle = meter.cycle;
+    reg_read(RegStatus, held_status);
+    status_cycle = meter.cycle;
+    wait_idle(OpTimeout);
+    offset = (last_edge < meter.rises) ?
+        int'(longint'(abort_cycle) - longint'(meter.rise_cycle[last_edge])) : int'(-1_000_000);
+    rise_offset = (data_pulse < meter.we_rise_cycle.size() && last_edge < meter.rises) ?
+        int'(longint'(meter.we_rise_cycle[data_pulse]) - longint'(meter.rise_cycle[last_edge])) :
+        int'(-1_000_000);
+    what =
+        $sformatf("word %0d, ABORT %0d cycles from its data write's last rising edge", aim, offset);
+    pulses = meter.we_fall_edge.size();
+    ended = (pulses >= 3) ? (pulses - 3) / 2 : 0;
+    tb_util_pkg::check(offset > -1_000_000 && rise_offset > -1_000_000, {
+                       what, ": the aimed data write's last edge or WE# rising edge not seen"});
+    // Inside the word command's window (to the cycle before the data write's WE# rising edge) the
+    // aimed word's data write ends the block. From that edge on the pins cannot tell whether the
+    // next word's first primitive was handed to the driver before the ABORT (its window holds the
+    // ABORT to the end of its data write) or not (the ABORT stops at once): either ending.
+    if (offset <= rise_offset - 1) begin
+      expect_equal(ended, aim + 1, {what, ": words made (inside the window)"});
+    end else begin
+      tb_util_pkg::check(ended == aim + 1 || ended == aim + 2, $sformatf(
+                         "%s: %0d words made from the WE# rising edge on", what, ended));
+    end
+    tb_util_pkg::check(pulses == 3 + 2 * ended, $sformatf(
+                       "%s: %0d WE# pulses, not whole words", what, pulses));
+    // Until the ABORT takes effect, STATUS shows the program operation.
+    if (ended >= 1 && 3 + 2 * ended - 1 < meter.we_rise_cycle.size() &&
+        status_cycle < meter.we_rise_cycle[3+2*ended-1]) begin
+      tb_util_pkg::check(held_status[StBusy] && held_status[StOpLsb+:4] == 4'(OpProgramBlock),
+                         $sformatf(
+                         "%s: STATUS 0x%08h while the ABORT is held, PROGRAM_BLOCK busy expected",
+                         what,
+                         held_status
+                         ));
+    end
+    if (ended >= 1 && ended <= HeldWords) begin
+      expect_held_ending(start, words, ended, abort_cycle, what);
+    end
+    $display("%s: WE# rose at %0d, %0d words made, landing of %0d edges", what, rise_offset, ended,
+             meter.rises - (3 + 2 * ended) * ScanEdges);
+    recover_after_held_abort(ended, programmed_before, what);
+  endtask
+
+  // A sweep of ABORT offsets on word +held_word (0 by default), each point from PRESETn:
+  // +abort_first (default -60), +abort_last (default: the data write's WE# rising edge plus
+  // HeldEdgeSlack + 1, as the first point measures it), +abort_step (default 1). The wait that
+  // gives an offset is learned from the points run; every target must be reached.
+  task automatic test_abort_held_queued();
+    int unsigned aim;
+    int first;
+    int last;
+    int step;
+    int lag;
+    int target;
+    int attempts;
+    int missing;
+    bit last_from_pins;
+    int unsigned runs;
+    int unsigned with_word;
+    int unsigned next_word;
+    int rise_seen;
+    bit seen[int];
+    idle_poll_gap = EntryIdlePollGap;
+    if (!$value$plusargs("held_word=%d", aim)) aim = 0;
+    if (!$value$plusargs("abort_first=%d", first)) first = HeldFirst;
+    last_from_pins = !$value$plusargs("abort_last=%d", last);
+    if (last_from_pins) last = first;
+    if (!$value$plusargs("abort_step=%d", step)) step = 1;
+    tb_util_pkg::check(
+        step >= 1 && first <= last && aim + 2 < HeldWords && HeldWords <= FifoDepth, $sformatf(
+        "held ABORT: no sweep %0d..%0d step %0d on word %0d", first, last, step, aim));
+    if (step < 1) step = 1;
+    // A guess to start with: the trigger edges' TCK periods (two ticks of TCK_DIV each) before
+    // the last edge, and the bus's lag.
+    lag = EntryBusLag + 1 - int'(2 * HeldTriggerEdges * TckDivFigure);
+    runs = 0;
+    with_word = 0;
+    next_word = 0;
+    attempts = 0;
+    rise_seen = 0;
+    target = first;
+    while (target <= last) begin
+      int delay;
+      int offset;
+      int rise_offset;
+      int unsigned ended;
+      if (seen.exists(target) || attempts >= 3) begin
+        target += step;
+        attempts = 0;
+        continue;
+      end
+      delay = target - lag;
+      if (delay < 0) begin
+        attempts = 3;
+        continue;
+      end
+      held_abort_at(aim, delay, offset, rise_offset, ended);
+      seen[offset] = 1'b1;
+      rise_seen = rise_offset;
+      if (ended == aim + 1) with_word++;
+      else next_word++;
+      if (last_from_pins) begin
+        last = rise_offset + HeldEdgeSlack + 1;
+        last_from_pins = 1'b0;
+      end
+      lag = offset - delay;
+      attempts++;
+      runs++;
+    end
+    missing = 0;
+    for (int t = first; t <= last; t += step) if (!seen.exists(t)) missing++;
+    tb_util_pkg::check(missing == 0, $sformatf(
+                       "held ABORT on word %0d: %0d offsets of %0d..%0d step %0d not reached",
+                       aim,
+                       missing,
+                       first,
+                       last,
+                       step
+                       ));
+    $display("held ABORT on word %0d: %0d points, offsets %0d..%0d step %0d, WE# rising at %0d",
+             aim, runs, first, last, step, rise_seen);
+    $display("held ABORT on word %0d: %0d points ended with the word, %0d with the next word", aim,
+             with_word, next_word);
+    h.finish(test_name);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Tests: registers, PSLVERR, reset in operation, random.
   // ---------------------------------------------------------------------------------------------
   task automatic test_pslverr_flash();
@@ -2518,6 +2811,7 @@ module tb_flash;
       "abort_window_random": test_abort_window_random(ops);
       "abort_bypass_entry_owed": test_abort_bypass_entry(1'b1);
       "abort_bypass_entry_fresh": test_abort_bypass_entry(1'b0);
+      "abort_held_queued": test_abort_held_queued();
       "pslverr_flash": test_pslverr_flash();
       "reset_mid_erase": test_reset_mid_erase();
       "random": test_random(ops);
