@@ -129,6 +129,11 @@ Limitations by design
 * SVF player, tick period across texts (seen by a test, not checked by it): after a text that ends
   at CUR_TCK_DIV 65535, the next text's first edges came about 65,600 PCLK cycles after START,
   as if the old tick period ran out first. The bench checks lower bounds on timing only.
+* SVF player, a conversion cut off by an error or ABORT: the arithmetic unit has no clear, so the
+  parser makes the next text's first RUNTEST-time or FREQUENCY conversion wait until the unit is
+  idle (before, it could take the old text's answer). No test in the list exercises this yet: it
+  was checked by a throw-away probe (ABORT 20 to 100 cycles into three first texts, then CLEAR,
+  START and a RUNTEST time), and by the existing SVF tests, which still pass.
 * FIFO_PUSH in the cycle after a PROGRAM_BLOCK stops (found by reading the register file and the
   engine, not run): the FIFO is emptied one cycle after the stop, so a push accepted in that cycle
   is lost without PSLVERR (specification, "Faults").
