@@ -94,10 +94,10 @@ one of two sources, chosen by CTRL.SRC:
 * SRC = 0, the PUSH registers: a write to PUSH (0x050) or PUSH_LAST (0x054) takes the bytes of
   the lanes enabled by PSTRB, lane 0 first (byte 0 of the text is PWDATA[7:0]). PUSH_LAST marks
   the last byte taken (the highest enabled lane) as the end of the text. The bytes enter the FIFO
-  one a cycle from a four-byte staging register.
+  one a cycle from a four-byte staging register, whatever SRC is set to meanwhile.
 * SRC = 1, the byte stream port: a byte moves when s_valid_i and s_ready_o are both high;
-  s_last_i with it marks the end of the text. s_ready_o is high while SRC = 1 and the FIFO has
-  room.
+  s_last_i with it marks the end of the text. s_ready_o is high while SRC = 1, the staging
+  register is empty and the FIFO has room, so stream bytes follow any pushed ones in the text.
 
 Back-pressure only; no byte is ever dropped:
 

@@ -311,6 +311,7 @@ module svf_regs
   // Text source: staging register or stream port into the FIFO.
   // -------------------------------------------------------------------------------------------
   logic push_accept;
+  logic stg_busy;
   logic stg_pop;
   logic [Lanes-1:0][7:0] stg_load;  // the enabled lanes, packed in lane order
 
@@ -326,20 +327,23 @@ module svf_regs
     end
   end
 
+  // The staging register drains whatever SRC is, and the stream port waits for it, so a change
+  // of SRC never strands pushed bytes and stream bytes always follow them in the text.
   assign push_accept = wr_accept && (acc == AccWo);
-  assign stg_pop = !src_q && (stg_count_q != '0) && fifo_push_ready_i;
+  assign stg_busy = (stg_count_q != '0);
+  assign stg_pop = stg_busy && fifo_push_ready_i;
 
   always_comb begin
-    if (src_q) begin
-      fifo_push_valid_o = s_valid_i;
-      fifo_push_data_o  = {s_last_i, s_data_i};
-    end else begin
-      fifo_push_valid_o = (stg_count_q != '0);
+    if (stg_busy) begin
+      fifo_push_valid_o = 1'b1;
       fifo_push_data_o  = {stg_last_q && (stg_count_q == StgCntW'(1)), stg_q[0]};
+    end else begin
+      fifo_push_valid_o = src_q && s_valid_i;
+      fifo_push_data_o  = {s_last_i, s_data_i};
     end
   end
 
-  assign s_ready_o = src_q && fifo_push_ready_i;
+  assign s_ready_o = src_q && !stg_busy && fifo_push_ready_i;
 
   // -------------------------------------------------------------------------------------------
   // State
@@ -582,6 +586,12 @@ module svf_regs
   // The staging register never overflows the FIFO, and one error is latched at a time.
   assert property (@(posedge clk_i) disable iff (in_reset) push_accept |-> (stg_count_q == '0))
   else $error("svf_regs: staging reloaded before drained");
+  // Staged bytes had their room checked when the PUSH was taken, and nothing else fills the FIFO
+  // while they drain, so they never wait; the stream port is shut until they are in.
+  assert property (@(posedge clk_i) disable iff (in_reset) stg_busy |-> fifo_push_ready_i)
+  else $error("svf_regs: staged byte found the FIFO full");
+  assert property (@(posedge clk_i) disable iff (in_reset) stg_busy |-> !s_ready_o)
+  else $error("svf_regs: stream port open while bytes are staged");
   assert property (@(posedge clk_i) disable iff (in_reset) err_now |-> !err_q.valid)
   else $error("svf_regs: second error latched");
   // CTRL byte lanes without their PSTRB bit change nothing: no action from lane 0, SRC kept.
