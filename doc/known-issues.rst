@@ -97,7 +97,9 @@ Limitations by design
 * CHAIN_CHECK's IR fill ends with one shifted 0 (the demo code's exit), which leaves ones and a
   top 0 in the device nearest TDI (0111 on the reference target). Unless NON_BSR names that
   opcode (the default configuration's entry 1 does, for the reference target), the fail-safe
-  class makes it BSR-selecting and the guard ends the device-count fill with a scan-length fault.
+  class makes it BSR-selecting. Where 0111 selects BYPASS, the guard then ends the device-count
+  fill with a scan-length fault; where it selects the BSR, the device-count fill counts the BSR,
+  and CHAIN_CHECK stops with a chain-length fault when the count is known, before any Update-DR.
 * The UNKNOWN landing leaves the residual written down in the specification ("Safe landing"): a
   start in the IR column makes the image's tail the instruction for three TCK periods.
 * Random-state top tests: PRESETn is low from time 0, and the simulator applies the asynchronous
@@ -137,11 +139,6 @@ Limitations by design
 * FIFO_PUSH in the cycle after a PROGRAM_BLOCK stops (found by reading the register file and the
   engine, not run): the FIFO is emptied one cycle after the stop, so a push accepted in that cycle
   is lost without PSLVERR (specification, "Faults").
-* CHAIN_CHECK with NON_BSR entry 1 disabled on a target whose 0111 selects the BSR (found by
-  reading the engine, not run): the specification ("TAP follower") and the limitation above say
-  the guard ends the device-count fill with a scan-length fault; the engine's device-count check
-  at the end of the fill (a chain-length fault) comes first, before any exit edge reaches the
-  guard. Which cause is latched has not been seen in a run.
 * ERASE_POLL_MAX's reset value (200 s at TCK_DIV 20) is reasoned from a typical sector-erase
   figure (specification, "Scan engine", 6.3); the maximum chip-erase time of a 64-Mbit part was
   not found, so a worst-case chip erase may need a larger ERASE_POLL_MAX.

@@ -214,12 +214,13 @@ disabled. Entry 1 is there for CHAIN_CHECK: the demo code's exit from the IR fil
 so the device nearest TDI is left holding ones with a zero at the top (0111 on IR_LEN 4) rather
 than BYPASS, and the device-count fill that follows is not L bits long. On the reference target
 that opcode is unassigned and so selects BYPASS; on a target where it selects the BSR, the entry
-must stay disabled and the guard stops the fill with a scan-length fault rather than let an
-Update-DR load the fill into the BSR. A wrong entry can only make the follower protect less, so the table obeys the busy and
-LOCK rules of the geometry registers. EXTEST and SAMPLE/PRELOAD keep their OPCODE register, which
-only EXTEST_ENTER uses. The class takes effect for the next Capture-DR: the decode may take
-several PCLK cycles after the Update-IR edge, as long as it is in place before the next rising
-edge (at least four PCLK cycles later at the legacy port's fastest, more with the engine).
+must stay disabled: the device-count fill then counts the BSR, and CHAIN_CHECK stops with a
+chain-length fault when the count is known, before any Update-DR. A wrong entry can only make
+the follower protect less, so the table obeys the busy and LOCK rules of the geometry registers.
+EXTEST and SAMPLE/PRELOAD keep their OPCODE register, which only EXTEST_ENTER uses. The class
+takes effect for the next Capture-DR: the decode may take several PCLK cycles after the Update-IR
+edge, as long as it is in place before the next rising edge (at least four PCLK cycles later at
+the legacy port's fastest, more with the engine).
 
 Decode timing. The decode is a pipeline that runs all the time on the shadow, so no barrel shift
 and no comparison sits in front of the class flop: the opcode slice (an IR_PRE-dependent shift of
