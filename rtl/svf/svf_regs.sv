@@ -587,11 +587,14 @@ module svf_regs
   assert property (@(posedge clk_i) disable iff (in_reset) push_accept |-> (stg_count_q == '0))
   else $error("svf_regs: staging reloaded before drained");
   // Staged bytes had their room checked when the PUSH was taken, and nothing else fills the FIFO
-  // while they drain, so they never wait; the stream port is shut until they are in.
+  // while they drain, so they never wait; a stream byte taken is the FIFO's push in that cycle,
+  // never one of the staged bytes' slots.
   assert property (@(posedge clk_i) disable iff (in_reset) stg_busy |-> fifo_push_ready_i)
   else $error("svf_regs: staged byte found the FIFO full");
-  assert property (@(posedge clk_i) disable iff (in_reset) stg_busy |-> !s_ready_o)
-  else $error("svf_regs: stream port open while bytes are staged");
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      (s_valid_i && s_ready_o) |->
+      (fifo_push_valid_o && fifo_push_ready_i && (fifo_push_data_o == {s_last_i, s_data_i})))
+  else $error("svf_regs: stream byte taken but not pushed into the FIFO");
   assert property (@(posedge clk_i) disable iff (in_reset) err_now |-> !err_q.valid)
   else $error("svf_regs: second error latched");
   // CTRL byte lanes without their PSTRB bit change nothing: no action from lane 0, SRC kept.
