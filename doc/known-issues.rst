@@ -61,7 +61,12 @@ Known failing tests
   without TRST, which the block does not have.
 
 * SVF player, ``svf_random_state``: not seen to finish: its run (two random texts from random
-  initial state) did not end within 240 s of wall time, so its result is unknown.
+  initial state) did not end within 240 s of wall time, so its result is unknown. A likely cause,
+  seen in gdb backtraces of this run and of unlisted runs of the same generator (``+test=random
+  +seed=2 +texts=20``, and ``+test=src_staging +part=random`` at seeds 3 and 13): the random text
+  generator's STATE statement falls back to a loop that applies TMS 0 until the path reaches a
+  stable state, and from Shift-DR or Shift-IR TMS 0 never leaves, so the bench spins without
+  simulated time advancing. The generator is not mended yet.
 
 Limitations by design
 =====================
@@ -119,11 +124,10 @@ Limitations by design
   no effect, ``TRST ON``, PIO and PIOMAP are errors (unsupported), and a RUNTEST with a minimum
   time pauses TCK for a few ticks before its run edges. A text scanning under an instruction that
   is not BYPASS and not in NON_BSR with a length other than L trips the guard (error).
-* SVF player, PUSH staging and SRC (found by reading the register file, not run): CTRL may set
-  SRC to 1 while the PUSH staging register still holds bytes of the last PUSH. The staging drains
-  only while SRC is 0, and a PUSH waits (PREADY low) while it holds bytes, so the next PUSH
-  stalls the APB bus until PRESETn (a hang); had SRC returned to 0 first, the held bytes would
-  enter the FIFO after the stream's bytes, out of text order.
+* SVF player, a stream byte in the CLEAR cycle (seen in a probe run, not in a listed test): with
+  SRC = 1 and s_valid_i high, s_ready_o is still high in the cycle a CLEAR is accepted, so the
+  byte taken then is discarded with the FIFO's contents. The specification ("Text input") says
+  CLEAR discards bytes on purpose but not whether a byte taken in that cycle is one of them.
 * SVF player, number overflow against a later malformation: in ``RUNTEST 4294967296X TCK;`` or
   ``RUNTEST 1E100X SEC;`` the player reports number overflow (11), at the overflowing digit, and
   the reference interpreter a syntax error (1), at the end of the number. The specification
@@ -139,6 +143,11 @@ Limitations by design
 * FIFO_PUSH in the cycle after a PROGRAM_BLOCK stops (found by reading the register file and the
   engine, not run): the FIFO is emptied one cycle after the stop, so a push accepted in that cycle
   is lost without PSLVERR (specification, "Faults").
+* FAULT_POS after a guard trip on CHAIN_CHECK's exit (seen in a probe run, not in a listed test):
+  with NON_BSR entry 1 disabled on the reference target, the guard stops the exit's Update-DR edge
+  and FAULT_POS reads 2, the bits of the device-count fill's ones phase, not the DR count since
+  Capture-DR (the MAX_CHAIN-bit flush and the fill). The specification ("Registers", FAULT_POS: "for a guard trip after a DR scan, the DR
+  count") does not say whether that rule covers CHAIN_CHECK's fills.
 * ERASE_POLL_MAX's reset value (200 s at TCK_DIV 20) is reasoned from a typical sector-erase
   figure (specification, "Scan engine", 6.3); the maximum chip-erase time of a 64-Mbit part was
   not found, so a worst-case chip erase may need a larger ERASE_POLL_MAX.

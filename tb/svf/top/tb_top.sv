@@ -1201,6 +1201,583 @@ module tb_top;
     model.tck_div_reg = TckDiv;
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // The PUSH staging register and CTRL.SRC (SVF player specification, "Text input"): a PUSH's
+  // bytes enter the FIFO one a cycle from the staging register whatever SRC becomes meanwhile;
+  // the stream port is ready only with SRC 1 and the staging register empty, so stream bytes
+  // follow the pushed ones; a PUSH behind a staged write waits for it, then with SRC 1 completes
+  // with PSLVERR and takes no byte.
+  // ---------------------------------------------------------------------------------------------
+  localparam int StagingWaitMax = 8;  // a staged write drains in four cycles, plus a margin
+  localparam int StagingStreamBudget = 50_000;  // PCLK cycles for a stream segment before START
+
+  // What the bench wrote, for the s_ready check at the pins. A write of n bytes taken at rising
+  // edge E keeps a byte in the staging register at least until edge E + n - 1 (one byte a cycle
+  // leaves it), so no stream byte may move up to that edge; nor while SRC is 0.
+  bit staging_watch = 1'b0;
+  longint unsigned staged_until_edge = 0;
+  bit src_written = 1'b0;  // CTRL.SRC as last written
+  bit src_before = 1'b0;  // CTRL.SRC before that write
+  longint unsigned src_change_edge = 0;  // rising edge that took the last change of SRC
+  int unsigned ready_violations = 0;
+
+  // s_ready is sampled at the falling edge before the rising edge that would move a byte.
+  always @(negedge pclk) begin
+    if (staging_watch && s_ready === 1'b1) begin
+      longint unsigned next_edge;
+      bit src_in_cycle;
+      next_edge = cycle + 1;
+      src_in_cycle = (next_edge > src_change_edge) ? src_written : src_before;
+      if (!src_in_cycle || next_edge <= staged_until_edge) begin
+        ready_violations++;
+        if (ready_violations <= 4) begin
+          $display(
+              "s_ready high for rising edge %0d with SRC %0d, pushed bytes staged up to edge %0d",
+              next_edge, src_in_cycle, staged_until_edge);
+        end
+      end
+    end
+  end
+
+  function automatic logic [3:0] staging_strb(input int lanes);
+    logic [3:0] strb;
+    strb = 4'b0000;
+    while ($countones(strb) < lanes) strb[$urandom_range(0, 3)] = 1'b1;
+    return strb;
+  endfunction
+
+  // One PUSH (PUSH_LAST with last) of the lanes in strb: the bytes text[at] and on, lane 0
+  // first; the disabled lanes carry random bytes.
+  task automatic staging_push(input string text, input int at, input logic [3:0] strb,
+                              input bit last, input bit expect_err);
+    logic [31:0] data;
+    bit slverr;
+    int taken;
+    data  = $urandom();
+    taken = 0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (strb[lane]) begin
+        data[8*lane+:8] = text[at+taken];
+        taken++;
+      end
+    end
+    bfm.write(last ? RegPushLast : RegPush, data, strb, slverr);
+    tb_util_pkg::check(slverr == expect_err, $sformatf(
+                       "%s 0x%08h strb %04b: PSLVERR %0d after %0d wait states, expected %0d",
+                       last ? "PUSH_LAST" : "PUSH",
+                       data,
+                       strb,
+                       slverr,
+                       bfm.last_wait_states,
+                       expect_err
+                       ));
+    if (!slverr && taken > 0 && cycle + longint'(taken) - 1 > staged_until_edge) begin
+      staged_until_edge = cycle + longint'(taken) - 1;
+    end
+  endtask
+
+  task automatic staging_ctrl(input logic [31:0] value);
+    bit slverr;
+    bfm.write(RegCtrl, value, 4'hF, slverr);
+    tb_util_pkg::check(!slverr, $sformatf("CTRL = 0x%08h: PSLVERR", value));
+    if (!slverr) begin
+      // CLEAR empties the staging register.
+      if (value[CtrlClear] && staged_until_edge > cycle) staged_until_edge = cycle;
+      if (value[CtrlSrc] != src_written) begin
+        src_before = src_written;
+        src_written = value[CtrlSrc];
+        src_change_edge = cycle;
+      end
+    end
+  endtask
+
+  // Start presenting bytes on the stream port; they move once the player is ready for them.
+  task automatic staging_stream(input string text, input feed_e mode, input bit mark_last);
+    feeding = 1'b1;
+    fork
+      begin
+        feed_stream(text, mode, mark_last);
+        feeding = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic staging_stop_feed();
+    feed_stop = 1'b1;
+    while (feeding) @(posedge pclk);
+    feed_stop = 1'b0;
+    s_valid   = 1'b0;
+    s_last    = 1'b0;
+  endtask
+
+  task automatic staging_stream_wait(input string name, output bit ok);
+    longint unsigned from;
+    from = cycle;
+    while (feeding && cycle - from < longint'(StagingStreamBudget)) @(posedge pclk);
+    ok = !feeding;
+    tb_util_pkg::check(
+        ok, $sformatf(
+        "%s: the stream port did not take the bytes within %0d cycles", name, StagingStreamBudget));
+    if (!ok) staging_stop_feed();
+  endtask
+
+  // PCLK cycles the compiled text may take at most: every expected edge and RUNTEST wait twice
+  // over, one byte a cycle, and a margin for the parser and the landing.
+  function automatic longint unsigned staging_budget(input string text);
+    longint unsigned budget;
+    budget = 64'd100_000 + 64'(4 * text.len());
+    foreach (model.edges[k]) budget += 64'(4 * model.edges[k].tck_div);
+    foreach (model.runs[r]) begin
+      budget += 2 * model.runs[r].min_cycles;
+      budget += 64'(4 * model.runs[r].tck_div) * model.runs[r].sck;
+    end
+    return budget;
+  endfunction
+
+  // CLEAR, SRC 0, the interrupts armed, the text compiled by the model and the recorder started.
+  task automatic staging_begin(input string text);
+    staging_ctrl(32'h1 << CtrlClear);
+    staging_ctrl(32'h0);
+    reg_write(RegIrqStatus, 32'h3);
+    reg_write(RegIrqEn, 32'h3);
+    model_from_snap(bench_snap);
+    model.compile(text, bench_snap);
+    edge_cycle.delete();
+    recording_times = 1'b1;
+    rec.start();
+  endtask
+
+  // After START: the text ends within its budget; the pins follow the reference interpreter edge
+  // for edge, up to its verdict with the chain's TDO and then the landing for an error; and the
+  // registers agree, as play_text checks a text played without interruption.
+  task automatic staging_finish(input string name, input string text,
+                                input longint unsigned start_cycle);
+    trace_t t;
+    bit tdo_q[$];
+    svf_cause_e cause;
+    int err_line;
+    int err_cmd;
+    int err_pos;
+    int err_edge;
+    int diff;
+    int found;
+    string where;
+    int unsigned failed_before;
+    logic [31:0] status;
+    logic [31:0] value;
+    longint unsigned budget;
+    bit done_seen;
+    failed_before = tb_util_pkg::checks_failed;
+    texts_run++;
+    budget = staging_budget(text);
+    while (irq !== 1'b1 && cycle - start_cycle < budget) @(posedge pclk);
+    done_seen = (irq === 1'b1);
+    staging_stop_feed();
+    tb_util_pkg::check(done_seen, $sformatf(
+                       "%s: no IRQ (done or error) within %0d cycles of START", name, budget));
+    if (!done_seen) begin
+      reg_read(RegStatus, status);
+      reg_read(RegFifoLevel, value);
+      $display("%s: STATUS 0x%08h, FIFO_LEVEL %0d at the end of the budget", name, status, value);
+      rec.stop();
+      recording_times = 1'b0;
+      show_text(text);
+      return;
+    end
+    wait_landed();
+    rec.stop();
+    recording_times = 1'b0;
+    rec.get(t);
+    // TDO is the text's only while the player's pins followed the expected trace.
+    diff = first_difference(t);
+    for (int k = 0; k < ((diff < 0) ? t.edges.size() : diff); k++) begin
+      tdo_q.push_back(t.edges[k][TraceTdo]);
+    end
+    cause = model.verdict(tdo_q, err_line, err_cmd, err_pos, err_edge);
+    // The texts are free of static errors; a compare or the guard may still stop them.
+    tb_util_pkg::check(cause inside {CauseNone, CauseTdoMismatch, CauseGuardTrip}, $sformatf(
+                       "%s: the reference interpreter's verdict is %s at line %0d",
+                       name,
+                       cause_name(
+                           cause
+                       ),
+                       err_line
+                       ));
+    found = -1;
+    if (cause == CauseNone) begin
+      tb_util_pkg::check(diff < 0, {name, ": ", (diff < 0) ? "" : edge_text(t, diff)});
+      if (diff >= 0) show_context(t, diff);
+      else found = model.edges.size();
+    end else begin
+      // A TDO mismatch lands right after its edge; a guard trip after the guarded edge, or one
+      // edge later.
+      for (int p = err_edge + ((cause == CauseGuardTrip) ? 2 : 1); p >= err_edge + 1; p--) begin
+        if (found < 0 && p <= model.edges.size() && matches_with_landing(t, p)) found = p;
+      end
+      where = (diff >= 0) ? edge_text(t, diff) : "all expected edges, no landing";
+      tb_util_pkg::check(found >= 0, $sformatf(
+                         "%s: trace of %0d edges is not the text's first %0d..%0d edges and a landing (%s)",
+                         name,
+                         t.edges.size(),
+                         err_edge + 1,
+                         err_edge + ((cause == CauseGuardTrip) ? 2 : 1),
+                         where
+                         ));
+    end
+    if (found >= 0) check_timing(found, 1'b0, name);
+    reg_read(RegStatus, status);
+    if (cause == CauseNone) begin
+      if (!(status[StDone] && !status[StError])) begin
+        logic [31:0] cause_reg;
+        logic [31:0] line_reg;
+        reg_read(RegErrCause, cause_reg);
+        reg_read(RegErrLine, line_reg);
+        tb_util_pkg::check(1'b0, $sformatf(
+                           "%s: STATUS 0x%08h, expected done without error (ERR_CAUSE %0d line %0d)",
+                           name,
+                           status,
+                           cause_reg,
+                           line_reg
+                           ));
+      end
+      reg_read(RegCmdCount, value);
+      tb_util_pkg::check(value == 32'(model.commands), $sformatf(
+                         "%s: CMD_COUNT %0d, expected %0d", name, value, model.commands));
+      reg_read(RegByteCount, value);
+      tb_util_pkg::check(value == 32'(text.len()), $sformatf(
+                         "%s: BYTE_COUNT %0d, expected %0d", name, value, text.len()));
+      tb_util_pkg::check(status[StStateLsb+:4] == 4'(model.end_state), $sformatf(
+                         "%s: TAP state %0d at the end, expected %s",
+                         name,
+                         status[StStateLsb+:4],
+                         model.end_state.name()
+                         ));
+      tb_util_pkg::check(
+          status[StClamped] == (model.clamps != 0), $sformatf(
+          "%s: STATUS.clamped %0d, expected %0d", name, status[StClamped], model.clamps != 0));
+      reg_read(RegCurTckDiv, value);
+      tb_util_pkg::check(value == 32'(model.edges.size() ? model.final_tck_div() : TckDiv),
+                         $sformatf(
+                         "%s: CUR_TCK_DIV %0d, expected %0d", name, value, model.final_tck_div()));
+    end else begin
+      tb_util_pkg::check(status[StError] && !status[StDone], $sformatf(
+                         "%s: STATUS 0x%08h, expected error", name, status));
+      reg_read(RegErrCause, value);
+      tb_util_pkg::check(
+          value == 32'(cause), $sformatf(
+          "%s: ERR_CAUSE %0d, expected %0d (%s)", name, value, cause, cause_name(cause)));
+      reg_read(RegErrLine, value);
+      tb_util_pkg::check(value == 32'(err_line), $sformatf(
+                         "%s: ERR_LINE %0d, expected %0d", name, value, err_line));
+      reg_read(RegErrCmd, value);
+      tb_util_pkg::check(value == 32'(err_cmd + 1), $sformatf(
+                         "%s: ERR_CMD %0d, expected %0d", name, value, err_cmd + 1));
+      reg_read(RegErrBit, value);
+      tb_util_pkg::check(
+          value == ((cause == CauseTdoMismatch) ? 32'(err_pos) : 0), $sformatf(
+          "%s: ERR_BIT %0d, expected %0d", name, value, (cause == CauseTdoMismatch) ? err_pos : 0));
+      if (cause == CauseTdoMismatch) check_tdo_words(name, err_edge, tdo_q);
+    end
+    if (tb_util_pkg::checks_failed != failed_before) show_text(text);
+    $display(
+        "%s: %0d edges, %0d statements, %0d bytes, verdict %s line %0d, %0d PCLK cycles from START",
+        name, t.edges.size(), model.commands, text.len(), cause_name(cause), err_line,
+        cycle - start_cycle);
+    if (cause != CauseNone) staging_ctrl(32'h1 << CtrlClear);
+    reg_write(RegIrqStatus, 32'h3);
+    if (cause == CauseNone && model.end_state inside {TapReset, TapIdle}) begin
+      bench_snap = model.fol.snap();
+      bench_snap.state = model.end_state;
+    end else if (cause == CauseNone) begin
+      // Pause-DR or Pause-IR: START needs a parked TAP; ABORT while idle lands.
+      rec.start();
+      reg_write(RegCtrl, (32'(src_written) << CtrlSrc) | (32'h1 << CtrlAbort));
+      wait_cycles(10);
+      wait_landed();
+      rec.stop();
+      bench_snap.state = TapReset;
+      bench_snap.synced = 1'b1;
+      bench_snap.bsr = 1'b0;
+    end else begin
+      bench_snap.state = TapReset;
+      bench_snap.synced = 1'b1;
+      bench_snap.bsr = 1'b0;
+    end
+    reg_read(RegStatus, status);
+    tb_util_pkg::check(status[StStateLsb+:4] == 4'(bench_snap.state) && status[StSynced], $sformatf(
+                       "%s: follower in state %0d afterwards, expected %s",
+                       name,
+                       status[StStateLsb+:4],
+                       bench_snap.state.name()
+                       ));
+  endtask
+
+  // End of one case: the s_ready check, and after a failure PRESETn and the resync landing, so
+  // that the next case starts from rest.
+  task automatic staging_end(input string name, input int unsigned failed_before,
+                             input int unsigned violations_before);
+    tb_util_pkg::check(ready_violations == violations_before, $sformatf(
+                       "%s: s_ready high at %0d rising edges with SRC 0 or a pushed byte staged",
+                       name,
+                       ready_violations - violations_before
+                       ));
+    if (tb_util_pkg::checks_failed == failed_before) begin
+      $display("%s: passed", name);
+      return;
+    end
+    $display("%s: failed; PRESETn and the resync landing before the next case", name);
+    staging_stop_feed();
+    rec.stop();
+    recording_times = 1'b0;
+    staging_watch   = 1'b0;
+    reset_dut(4);
+    staged_until_edge = 0;
+    src_written = 1'b0;
+    src_before = 1'b0;
+    src_change_edge = cycle;
+    wait_landed();
+    staging_watch = 1'b1;
+    bench_snap.state = TapReset;
+    bench_snap.synced = 1'b1;
+    bench_snap.bsr = 1'b0;
+  endtask
+
+  // A legal text split at random between PUSH writes of one to four lanes and stream segments,
+  // SRC switched to 1 by the transfer right after the last PUSH of each group, with the stream
+  // bytes presented before or after those PUSHes. Up to fifo_depth - 8 bytes go in before
+  // START (the lexer reads nothing until then; SRC may change only while not running); START
+  // keeps SRC 1 and the rest comes from the stream port.
+  task automatic staging_random_text(input string name, input string text);
+    int unsigned failed_before;
+    int unsigned violations_before;
+    int before_start;
+    int at;
+    int pushes;
+    int segments;
+    bit ok;
+    longint unsigned start_cycle;
+    failed_before = tb_util_pkg::checks_failed;
+    violations_before = ready_violations;
+    staging_begin(text);
+    before_start = int'(Cfg.fifo_depth) - 8;
+    if (before_start > text.len()) before_start = text.len();
+    before_start = int'($urandom_range(1, before_start));
+    at = 0;
+    pushes = 0;
+    segments = 0;
+    ok = 1'b1;
+    start_cycle = cycle;
+    forever begin
+      logic [3:0] strbs[$];
+      int push_len;
+      int stream_len;
+      int writes;
+      bit start_now;
+      bit early;
+      bit ends_text;
+      feed_e mode;
+      string segment;
+      strbs.delete();
+      push_len = 0;
+      writes   = int'($urandom_range(1, 3));
+      for (int w = 0; w < writes && at + push_len < before_start; w++) begin
+        int lanes;
+        lanes = int'($urandom_range(1, 4));
+        if (lanes > before_start - at - push_len) lanes = before_start - at - push_len;
+        strbs.push_back(staging_strb(lanes));
+        push_len += lanes;
+      end
+      start_now = (at + push_len >= before_start);
+      if (start_now) begin
+        stream_len = text.len() - at - push_len;
+      end else begin
+        stream_len = int'($urandom_range(1, 12));
+        if (stream_len > before_start - at - push_len) stream_len = before_start - at - push_len;
+      end
+      segment = (stream_len > 0) ? text.substr(at + push_len, at + push_len + stream_len - 1) : "";
+      mode = ($urandom_range(0, 3) == 0) ? FeedStreamSlow : FeedStreamFast;
+      early = ($urandom_range(0, 1) == 1);
+      ends_text = (at + push_len + stream_len == text.len());
+      if (stream_len > 0 && early) staging_stream(segment, mode, ends_text);
+      foreach (strbs[w]) begin
+        staging_push(text, at, strbs[w], at + $countones(strbs[w]) == text.len(), 1'b0);
+        at += $countones(strbs[w]);
+        pushes++;
+      end
+      if (stream_len > 0 && !early) staging_stream(segment, mode, ends_text);
+      if (stream_len > 0) segments++;
+      if (start_now) begin
+        start_cycle = cycle;
+        staging_ctrl((32'h1 << CtrlSrc) | (32'h1 << CtrlStart));
+        break;
+      end
+      staging_ctrl(32'h1 << CtrlSrc);
+      staging_stream_wait(name, ok);
+      if (!ok) break;
+      at += stream_len;
+      if (at >= before_start) begin
+        // SRC is 1 already: START, and the rest from the stream port.
+        if (at < text.len()) staging_stream(text.substr(at, text.len() - 1), FeedStreamFast, 1'b1);
+        if (at < text.len()) segments++;
+        start_cycle = cycle;
+        staging_ctrl((32'h1 << CtrlSrc) | (32'h1 << CtrlStart));
+        break;
+      end
+      staging_ctrl(32'h0);
+    end
+    $display("%s: %0d bytes, %0d before START, %0d PUSH writes, %0d stream segments", name,
+             text.len(), before_start, pushes, segments);
+    if (ok) staging_finish(name, text, start_cycle);
+    staging_end(name, failed_before, violations_before);
+  endtask
+
+  function automatic bit staging_part(input string part, input string name);
+    return part == "all" || part == name;
+  endfunction
+
+  // +part=NAME runs one case (default all): src_after_push, start_after_push, push_after_src,
+  // stream_after_push, stream_level, random (+texts=N, default 3).
+  task automatic src_staging_cases(input int unsigned seed);
+    string part;
+    string text;
+    string name;
+    int unsigned failed_before;
+    int unsigned violations_before;
+    longint unsigned start_cycle;
+    logic [31:0] value;
+    if (!$value$plusargs("part=%s", part)) part = "all";
+    tb_util_pkg::check(
+        part == "all" || part == "src_after_push" || part == "start_after_push" ||
+        part == "push_after_src" || part == "stream_after_push" || part == "stream_level" ||
+        part == "random",
+        {"unknown +part=", part});
+    text = "STATE IDLE;\n";
+    src_written = 1'b0;
+    src_before = 1'b0;
+    src_change_edge = cycle;
+    staged_until_edge = 0;
+    staging_watch = 1'b1;
+    // "STAT", "E ID", then PUSH_LAST "LE;" LF; SRC 1 by the next transfer, with bytes of the
+    // last write still staged; START in a write of its own.
+    name = "src_after_push";
+    if (staging_part(part, name)) begin
+      failed_before = tb_util_pkg::checks_failed;
+      violations_before = ready_violations;
+      staging_begin(text);
+      staging_push(text, 0, 4'hF, 1'b0, 1'b0);
+      staging_push(text, 4, 4'hF, 1'b0, 1'b0);
+      staging_push(text, 8, 4'hF, 1'b1, 1'b0);
+      staging_ctrl(32'h1 << CtrlSrc);
+      start_cycle = cycle;
+      staging_ctrl((32'h1 << CtrlSrc) | (32'h1 << CtrlStart));
+      staging_finish(name, text, start_cycle);
+      staging_end(name, failed_before, violations_before);
+    end
+    // The same pushes, then START and SRC 1 in one write while bytes are staged.
+    name = "start_after_push";
+    if (staging_part(part, name)) begin
+      failed_before = tb_util_pkg::checks_failed;
+      violations_before = ready_violations;
+      staging_begin(text);
+      staging_push(text, 0, 4'hF, 1'b0, 1'b0);
+      staging_push(text, 4, 4'hF, 1'b0, 1'b0);
+      staging_push(text, 8, 4'hF, 1'b1, 1'b0);
+      start_cycle = cycle;
+      staging_ctrl((32'h1 << CtrlSrc) | (32'h1 << CtrlStart));
+      staging_finish(name, text, start_cycle);
+      staging_end(name, failed_before, violations_before);
+    end
+    // "STAT", SRC 1 by the next transfer, then a PUSH of "E ID": it waits for the staging
+    // register, a few cycles, and completes with PSLVERR taking no byte. The FIFO then holds
+    // "STAT" alone: the rest of the text from the stream port makes the whole text.
+    name = "push_after_src";
+    if (staging_part(part, name)) begin
+      failed_before = tb_util_pkg::checks_failed;
+      violations_before = ready_violations;
+      staging_begin(text);
+      staging_push(text, 0, 4'hF, 1'b0, 1'b0);
+      staging_ctrl(32'h1 << CtrlSrc);
+      staging_push(text, 4, 4'hF, 1'b0, 1'b1);
+      $display("%s: the PUSH with SRC 1 took %0d wait states", name, bfm.last_wait_states);
+      tb_util_pkg::check(bfm.last_wait_states <= StagingWaitMax, $sformatf(
+                         "%s: the PUSH with SRC 1 took %0d wait states, at most %0d expected",
+                         name,
+                         bfm.last_wait_states,
+                         StagingWaitMax
+                         ));
+      wait_cycles(10);
+      reg_read(RegFifoLevel, value);
+      tb_util_pkg::check(value == 32'd4, $sformatf(
+                         "%s: FIFO_LEVEL %0d after the refused PUSH, expected 4", name, value));
+      if (tb_util_pkg::checks_failed == failed_before) begin
+        staging_stream(text.substr(4, text.len() - 1), FeedStreamFast, 1'b1);
+        start_cycle = cycle;
+        staging_ctrl((32'h1 << CtrlSrc) | (32'h1 << CtrlStart));
+        staging_finish(name, text, start_cycle);
+      end else begin
+        rec.stop();
+        recording_times = 1'b0;
+      end
+      staging_end(name, failed_before, violations_before);
+    end
+    // The stream port presents "E IDLE;" LF (last) from before the PUSH of "STAT"; SRC 1 by the
+    // next transfer, then START: the stream bytes must come after the staged ones.
+    name = "stream_after_push";
+    if (staging_part(part, name)) begin
+      failed_before = tb_util_pkg::checks_failed;
+      violations_before = ready_violations;
+      staging_begin(text);
+      staging_stream(text.substr(4, text.len() - 1), FeedStreamFast, 1'b1);
+      wait_cycles(4);
+      staging_push(text, 0, 4'hF, 1'b0, 1'b0);
+      staging_ctrl(32'h1 << CtrlSrc);
+      start_cycle = cycle;
+      staging_ctrl((32'h1 << CtrlSrc) | (32'h1 << CtrlStart));
+      staging_finish(name, text, start_cycle);
+      staging_end(name, failed_before, violations_before);
+    end
+    // As above, but before START: the lexer reads nothing, so once the stream bytes are in,
+    // FIFO_LEVEL counts the four pushed bytes and the eight streamed ones.
+    name = "stream_level";
+    if (staging_part(part, name)) begin
+      bit ok;
+      failed_before = tb_util_pkg::checks_failed;
+      violations_before = ready_violations;
+      staging_begin(text);
+      staging_stream(text.substr(4, text.len() - 1), FeedStreamFast, 1'b1);
+      wait_cycles(4);
+      staging_push(text, 0, 4'hF, 1'b0, 1'b0);
+      staging_ctrl(32'h1 << CtrlSrc);
+      staging_stream_wait(name, ok);
+      wait_cycles(10);
+      reg_read(RegFifoLevel, value);
+      tb_util_pkg::check(value == 32'(text.len()), $sformatf(
+                         "%s: FIFO_LEVEL %0d before START, expected %0d (4 pushed, %0d streamed)",
+                         name,
+                         value,
+                         text.len(),
+                         text.len() - 4
+                         ));
+      start_cycle = cycle;
+      staging_ctrl((32'h1 << CtrlSrc) | (32'h1 << CtrlStart));
+      staging_finish(name, text, start_cycle);
+      staging_end(name, failed_before, violations_before);
+    end
+    name = "random";
+    if (staging_part(part, name)) begin
+      svf_gen gen;
+      int count;
+      if (!$value$plusargs("texts=%d", count)) count = 3;
+      gen = new(seed);
+      for (int n = 0; n < count; n++) begin
+        gen.start = bench_snap;
+        text = gen.legal_text(model, int'($urandom_range(2, 6)));
+        staging_random_text($sformatf("random split %0d", n), text);
+      end
+    end
+    staging_watch = 1'b0;
+  endtask
+
   initial begin
     string test;
     int unsigned seed;
@@ -1276,6 +1853,7 @@ module tb_top;
       "pslverr": pslverr_cases();
       "ctrl_lanes": ctrl_lane_cases();
       "clamp_start": clamp_start_cases();
+      "src_staging": src_staging_cases(seed);
       default: tb_util_pkg::check(1'b0, {"unknown test ", test});
     endcase
     $display("texts played: %0d", texts_run);
