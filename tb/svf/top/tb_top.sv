@@ -613,6 +613,69 @@ module tb_top;
     end
   endfunction
 
+  // The registers at the end of a text against the reference interpreter's verdict: done with
+  // the statement and byte counts, end state, clamp and TCK_DIV, or the error and its position.
+  task automatic check_end_registers(input string name, input string text,
+                                     input logic [31:0] status, input svf_cause_e cause,
+                                     input int err_line, input int err_cmd, input int err_pos,
+                                     input int err_edge, ref bit tdo_q[$]);
+    logic [31:0] value;
+    if (cause == CauseNone) begin
+      if (!(status[StDone] && !status[StError])) begin
+        logic [31:0] cause_reg;
+        logic [31:0] line_reg;
+        reg_read(RegErrCause, cause_reg);
+        reg_read(RegErrLine, line_reg);
+        tb_util_pkg::check(1'b0, $sformatf(
+                           "%s: STATUS 0x%08h, expected done without error (ERR_CAUSE %0d line %0d)",
+                           name,
+                           status,
+                           cause_reg,
+                           line_reg
+                           ));
+      end
+      reg_read(RegCmdCount, value);
+      tb_util_pkg::check(value == 32'(model.commands), $sformatf(
+                         "%s: CMD_COUNT %0d, expected %0d", name, value, model.commands));
+      reg_read(RegByteCount, value);
+      tb_util_pkg::check(value == 32'(text.len()), $sformatf(
+                         "%s: BYTE_COUNT %0d, expected %0d", name, value, text.len()));
+      tb_util_pkg::check(status[StStateLsb+:4] == 4'(model.end_state), $sformatf(
+                         "%s: TAP state %0d at the end, expected %s",
+                         name,
+                         status[StStateLsb+:4],
+                         model.end_state.name()
+                         ));
+      tb_util_pkg::check(
+          status[StClamped] == (model.clamps != 0), $sformatf(
+          "%s: STATUS.clamped %0d, expected %0d", name, status[StClamped], model.clamps != 0));
+      reg_read(RegCurTckDiv, value);
+      tb_util_pkg::check(value == 32'(model.edges.size() ? model.final_tck_div() : TckDiv),
+                         $sformatf(
+                         "%s: CUR_TCK_DIV %0d, expected %0d", name, value, model.final_tck_div()));
+    end else begin
+      tb_util_pkg::check(status[StError] && !status[StDone], $sformatf(
+                         "%s: STATUS 0x%08h, expected error", name, status));
+      reg_read(RegErrCause, value);
+      tb_util_pkg::check(
+          value == 32'(cause), $sformatf(
+          "%s: ERR_CAUSE %0d, expected %0d (%s)", name, value, cause, cause_name(cause)));
+      reg_read(RegErrLine, value);
+      tb_util_pkg::check(
+          value == ((cause == CauseAbort) ? 0 : 32'(err_line)), $sformatf(
+          "%s: ERR_LINE %0d, expected %0d", name, value, (cause == CauseAbort) ? 0 : err_line));
+      reg_read(RegErrCmd, value);
+      tb_util_pkg::check(
+          value == ((cause == CauseAbort) ? 0 : 32'(err_cmd + 1)), $sformatf(
+          "%s: ERR_CMD %0d, expected %0d", name, value, (cause == CauseAbort) ? 0 : err_cmd + 1));
+      reg_read(RegErrBit, value);
+      tb_util_pkg::check(
+          value == ((cause == CauseTdoMismatch) ? 32'(err_pos) : 0), $sformatf(
+          "%s: ERR_BIT %0d, expected %0d", name, value, (cause == CauseTdoMismatch) ? err_pos : 0));
+      if (cause == CauseTdoMismatch) check_tdo_words(name, err_edge, tdo_q);
+    end
+  endtask
+
   // Play one text and check the trace, the verdict and the registers. interrupt: 0 none,
   // 1 ABORT after abort_edges edges, 2 PRESETn after abort_edges edges.
   task automatic play_text(input string name, input string text, input feed_e mode,
@@ -826,59 +889,8 @@ module tb_top;
       tb_util_pkg::check(value == 0, $sformatf("%s: ERR_CAUSE %0d after PRESETn", name, value));
       tb_util_pkg::check(!status[StError] && !status[StDone], $sformatf(
                          "%s: STATUS 0x%08h after PRESETn", name, status));
-    end else if (cause == CauseNone) begin
-      if (!(status[StDone] && !status[StError])) begin
-        logic [31:0] cause_reg;
-        logic [31:0] line_reg;
-        reg_read(RegErrCause, cause_reg);
-        reg_read(RegErrLine, line_reg);
-        tb_util_pkg::check(1'b0, $sformatf(
-                           "%s: STATUS 0x%08h, expected done without error (ERR_CAUSE %0d line %0d)",
-                           name,
-                           status,
-                           cause_reg,
-                           line_reg
-                           ));
-      end
-      reg_read(RegCmdCount, value);
-      tb_util_pkg::check(value == 32'(model.commands), $sformatf(
-                         "%s: CMD_COUNT %0d, expected %0d", name, value, model.commands));
-      reg_read(RegByteCount, value);
-      tb_util_pkg::check(value == 32'(text.len()), $sformatf(
-                         "%s: BYTE_COUNT %0d, expected %0d", name, value, text.len()));
-      tb_util_pkg::check(status[StStateLsb+:4] == 4'(model.end_state), $sformatf(
-                         "%s: TAP state %0d at the end, expected %s",
-                         name,
-                         status[StStateLsb+:4],
-                         model.end_state.name()
-                         ));
-      tb_util_pkg::check(
-          status[StClamped] == (model.clamps != 0), $sformatf(
-          "%s: STATUS.clamped %0d, expected %0d", name, status[StClamped], model.clamps != 0));
-      reg_read(RegCurTckDiv, value);
-      tb_util_pkg::check(value == 32'(model.edges.size() ? model.final_tck_div() : TckDiv),
-                         $sformatf(
-                         "%s: CUR_TCK_DIV %0d, expected %0d", name, value, model.final_tck_div()));
     end else begin
-      tb_util_pkg::check(status[StError] && !status[StDone], $sformatf(
-                         "%s: STATUS 0x%08h, expected error", name, status));
-      reg_read(RegErrCause, value);
-      tb_util_pkg::check(
-          value == 32'(cause), $sformatf(
-          "%s: ERR_CAUSE %0d, expected %0d (%s)", name, value, cause, cause_name(cause)));
-      reg_read(RegErrLine, value);
-      tb_util_pkg::check(
-          value == ((cause == CauseAbort) ? 0 : 32'(err_line)), $sformatf(
-          "%s: ERR_LINE %0d, expected %0d", name, value, (cause == CauseAbort) ? 0 : err_line));
-      reg_read(RegErrCmd, value);
-      tb_util_pkg::check(
-          value == ((cause == CauseAbort) ? 0 : 32'(err_cmd + 1)), $sformatf(
-          "%s: ERR_CMD %0d, expected %0d", name, value, (cause == CauseAbort) ? 0 : err_cmd + 1));
-      reg_read(RegErrBit, value);
-      tb_util_pkg::check(
-          value == ((cause == CauseTdoMismatch) ? 32'(err_pos) : 0), $sformatf(
-          "%s: ERR_BIT %0d, expected %0d", name, value, (cause == CauseTdoMismatch) ? err_pos : 0));
-      if (cause == CauseTdoMismatch) check_tdo_words(name, err_edge, tdo_q);
+      check_end_registers(name, text, status, cause, err_line, err_cmd, err_pos, err_edge, tdo_q);
     end
     if (tb_util_pkg::checks_failed != failed_before) show_text(text);
     tb_util_pkg::check(safety.count() == safety_before, $sformatf(
@@ -1426,58 +1438,7 @@ module tb_top;
     end
     if (found >= 0) check_timing(found, 1'b0, name);
     reg_read(RegStatus, status);
-    if (cause == CauseNone) begin
-      if (!(status[StDone] && !status[StError])) begin
-        logic [31:0] cause_reg;
-        logic [31:0] line_reg;
-        reg_read(RegErrCause, cause_reg);
-        reg_read(RegErrLine, line_reg);
-        tb_util_pkg::check(1'b0, $sformatf(
-                           "%s: STATUS 0x%08h, expected done without error (ERR_CAUSE %0d line %0d)",
-                           name,
-                           status,
-                           cause_reg,
-                           line_reg
-                           ));
-      end
-      reg_read(RegCmdCount, value);
-      tb_util_pkg::check(value == 32'(model.commands), $sformatf(
-                         "%s: CMD_COUNT %0d, expected %0d", name, value, model.commands));
-      reg_read(RegByteCount, value);
-      tb_util_pkg::check(value == 32'(text.len()), $sformatf(
-                         "%s: BYTE_COUNT %0d, expected %0d", name, value, text.len()));
-      tb_util_pkg::check(status[StStateLsb+:4] == 4'(model.end_state), $sformatf(
-                         "%s: TAP state %0d at the end, expected %s",
-                         name,
-                         status[StStateLsb+:4],
-                         model.end_state.name()
-                         ));
-      tb_util_pkg::check(
-          status[StClamped] == (model.clamps != 0), $sformatf(
-          "%s: STATUS.clamped %0d, expected %0d", name, status[StClamped], model.clamps != 0));
-      reg_read(RegCurTckDiv, value);
-      tb_util_pkg::check(value == 32'(model.edges.size() ? model.final_tck_div() : TckDiv),
-                         $sformatf(
-                         "%s: CUR_TCK_DIV %0d, expected %0d", name, value, model.final_tck_div()));
-    end else begin
-      tb_util_pkg::check(status[StError] && !status[StDone], $sformatf(
-                         "%s: STATUS 0x%08h, expected error", name, status));
-      reg_read(RegErrCause, value);
-      tb_util_pkg::check(
-          value == 32'(cause), $sformatf(
-          "%s: ERR_CAUSE %0d, expected %0d (%s)", name, value, cause, cause_name(cause)));
-      reg_read(RegErrLine, value);
-      tb_util_pkg::check(value == 32'(err_line), $sformatf(
-                         "%s: ERR_LINE %0d, expected %0d", name, value, err_line));
-      reg_read(RegErrCmd, value);
-      tb_util_pkg::check(value == 32'(err_cmd + 1), $sformatf(
-                         "%s: ERR_CMD %0d, expected %0d", name, value, err_cmd + 1));
-      reg_read(RegErrBit, value);
-      tb_util_pkg::check(
-          value == ((cause == CauseTdoMismatch) ? 32'(err_pos) : 0), $sformatf(
-          "%s: ERR_BIT %0d, expected %0d", name, value, (cause == CauseTdoMismatch) ? err_pos : 0));
-      if (cause == CauseTdoMismatch) check_tdo_words(name, err_edge, tdo_q);
-    end
+    check_end_registers(name, text, status, cause, err_line, err_cmd, err_pos, err_edge, tdo_q);
     if (tb_util_pkg::checks_failed != failed_before) show_text(text);
     $display(
         "%s: %0d edges, %0d statements, %0d bytes, verdict %s line %0d, %0d PCLK cycles from START",
